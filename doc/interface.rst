@@ -75,7 +75,7 @@ Offset   Name                   Access Reset     Fields
 0x010    ``Q_RING_LOG2``        RW     0         [3:0] n, both rings have 2^n entries, 1 to 12
 0x014    ``Q_CTRL``             RW     0         [0] ``ENABLE``
 0x018    ``Q_DOORBELL``         RW     0         [12:0] producer index
-0x01C    ``Q_HEAD``             RO     0         [12:0] index of the next descriptor to fetch
+0x01C    ``Q_HEAD``             RO     0         [12:0] index of the next descriptor to dispatch or refuse
 0x020    ``Q_CPL_INDEX``        RO     0         [12:0] index of the next record to be written
 0x024    ``Q_STATUS``           RO     0         [0] ``ENABLED``, [1] ``BUSY``, [2] ``HALTED``, [3] ``FORCED``, [7:4] halt code, [28:16] halt index
 0x028    ``Q_RESTART``          WO               [12:0] restart index
@@ -116,6 +116,8 @@ Rings and indices
 Each queue has a descriptor ring of 2^n entries of 64 bytes at ``Q_DESC_BASE`` and a completion ring of 2^n entries of 16 bytes at ``Q_CPL_BASE``. All four indices (producer, head, completion and restart) are n+1 bits wide. The low n bits select the entry and bit n counts laps. Index arithmetic is modulo 2^(n+1), and bits of a written index above bit n are ignored.
 
 Software writes the producer index to ``Q_DOORBELL`` after writing descriptors. The queue is backlogged while the producer index differs from ``Q_HEAD``, the queue is enabled, not force-disabled and not halted. At most 2^n descriptors may be ahead of ``Q_CPL_INDEX``: a doorbell write for which ``(producer - Q_CPL_INDEX) mod 2^(n+1)`` exceeds 2^n is refused with ``SLVERR``. A doorbell write that would move the producer index backwards, that is with ``(producer - Q_CPL_INDEX)`` smaller than the same distance of the current producer index, modulo 2^(n+1), is refused too. A doorbell write and a head advance in the same cycle are independent, because the head never passes the producer index.
+
+``Q_HEAD`` advances when its descriptor is handed to a job context or refused with a record. A descriptor that has been fetched and waits for a context has not advanced it. Because a doorbell write can never move the producer index backwards, a posted descriptor cannot be taken back: a doorbell write of the ``Q_HEAD`` value while the head descriptor is fetched or waits for a context is refused, and that descriptor runs.
 
 Descriptor i is read from ``Q_DESC_BASE + (i mod 2^n) * 64`` and its record is written to ``Q_CPL_BASE + (i mod 2^n) * 16``. A record's ``PHASE`` bit is the inverse of bit n of its index, so records of the first lap carry phase 1 over a ring that software zeroed. Software polls the record at its own completion index for the phase it expects, or reads ``Q_CPL_INDEX``.
 
@@ -205,7 +207,7 @@ Scheduling
 Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed 24-bit deficit, zero after reset and after a restart.
 
 - A queue is eligible when it is backlogged, its head is not held back, and its deficit is zero or more or it holds a first-job pass. The head is held back while the queue has two descriptors dispatched and not completed, while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
-- A queue that has no job in flight and an empty ring receives a first-job pass when it becomes backlogged. The pass is used by its next dispatch, whatever its deficit.
+- A queue that has no job in flight and an empty ring receives a first-job pass when it becomes backlogged. The pass is used by its next dispatch, whatever its deficit. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. An idle queue's first job is therefore never held back by the debt of its earlier jobs.
 - A grant pointer moves only while a job context is free. It offers the context to the next eligible queue after the last queue granted, in queue-number order, starts one job there and moves past it.
 - A job is charged at dispatch the constant estimate of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends. A refused descriptor is charged nothing.
 - When a context is free, no queue is eligible, and some backlogged queue whose head is not held back is in debt, every queue gains w times ``P_QUANTUM``. No refill raises a deficit above w times ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a deficit.
