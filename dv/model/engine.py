@@ -204,8 +204,13 @@ class Ring:
         """Inverse of bit n of the index, so the first lap carries phase 1."""
         return 1 ^ ((index >> self.log2) & 1)
 
-    def doorbell_accepted(self, producer, cpl_index):
-        return self.distance(self.wrap(producer), cpl_index) <= self.entries
+    def doorbell_accepted(self, producer, cpl_index, current=None):
+        """At most 2^n descriptors ahead of the completion index, and, given the current producer
+        index, never moving it backwards."""
+        ahead = self.distance(self.wrap(producer), cpl_index)
+        if current is not None and ahead < self.distance(current, cpl_index):
+            return False
+        return ahead <= self.entries
 
 
 # operations and their buffers
@@ -550,7 +555,7 @@ class QueueModel:
         return self.doorbell(index)
 
     def doorbell(self, producer):
-        if not self.ring.doorbell_accepted(producer, self.cpl_index):
+        if not self.ring.doorbell_accepted(producer, self.cpl_index, self.producer):
             return False
         self.producer = self.ring.wrap(producer)
         return True

@@ -171,6 +171,20 @@ def test_doorbell_limit():
         Ring(0)
 
 
+def test_doorbell_never_backwards():
+    ring = Ring(2)
+    assert ring.doorbell_accepted(3, 1, current=2)
+    assert ring.doorbell_accepted(2, 1, current=2)
+    assert not ring.doorbell_accepted(1, 1, current=2)
+    # across the wrap of the index
+    assert not ring.doorbell_accepted(7, 6, current=0)
+    assert ring.doorbell_accepted(1, 6, current=0)
+    queue = engine.QueueModel(0, ring, engine.Memory(), engine.KeyStore())
+    assert queue.doorbell(1)
+    assert not queue.doorbell(0)
+    assert queue.producer == 1
+
+
 # descriptor checks
 
 
