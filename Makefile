@@ -42,6 +42,11 @@ test:
 formal:
 	dv/formal/run.sh
 
+# long runs outside CI: fairness and sustained throughput of the whole engine
+.PHONY: perf
+perf:
+	SIM_THREADS=1 python3 dv/run_tests.py --perf --jobs 2
+
 coverage:
 	python3 dv/coverage.py
 

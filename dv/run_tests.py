@@ -20,6 +20,7 @@ BUILD = ROOT / "build" / "test"
 KNOWN = ROOT / "doc" / "known_issues.rst"
 SIM = ROOT / "tools" / "sim"
 TIMEOUT_S = 1200
+PERF_TIMEOUT_S = 4 * 3600
 
 
 def known_failures():
@@ -57,9 +58,8 @@ def parse_test_line(listing, number, line):
     return name, params, plusargs
 
 
-def top_tests():
+def top_tests(listing=ROOT / "dv" / "tests" / "top_tests.txt", prefix="top"):
     tests = []
-    listing = ROOT / "dv" / "tests" / "top_tests.txt"
     if not listing.exists():
         return tests
     for number, line in enumerate(listing.read_text().splitlines(), 1):
@@ -71,10 +71,15 @@ def top_tests():
         case = next((p[len("+test="):] for p in plusargs if p.startswith("+test=")), name)
         if not any(p.startswith("+test=") for p in plusargs):
             plusargs = [f"+test={case}"] + plusargs
-        tests.append({"name": f"top.{name}", "kind": "top", "dir": ROOT / "dv" / "tb",
+        tests.append({"name": f"{prefix}.{name}", "kind": "top", "dir": ROOT / "dv" / "tb",
                       "filelist": ROOT / "dv" / "tb" / "sim.f", "top": "tb_top",
                       "case": case, "params": params, "args": plusargs})
     return tests
+
+
+def perf_tests():
+    """The long runs of make perf, outside make test."""
+    return top_tests(ROOT / "dv" / "tests" / "perf_tests.txt", "perf")
 
 
 def run_sim(test, seed):
@@ -101,7 +106,8 @@ def run_sim(test, seed):
         command += [f"+casedir={work}"] + test["args"]
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, timeout=TIMEOUT_S, text=True)
+                                    stderr=subprocess.STDOUT, timeout=test.get("timeout", TIMEOUT_S),
+                                    text=True)
         except subprocess.TimeoutExpired:
             out.write("time-out\n")
             return False, time.time() - started, log
@@ -129,10 +135,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--perf", action="store_true", help="the long runs of make perf instead")
     options = parser.parse_args()
 
     try:
-        tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
+        if options.perf:
+            tests = [dict(test, timeout=PERF_TIMEOUT_S) for test in perf_tests()]
+        else:
+            tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
     except ValueError as error:
         print(f"test list: {error}")
         return 1

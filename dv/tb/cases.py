@@ -1453,6 +1453,482 @@ TESTS = {
     "start_bound_debt": test_start_bound_debt,
 }
 
+
+# long runs of make perf
+
+
+def drbg_load_chunks(s, words, stem):
+    """Load DRBG words in chunks that the testbench buffer takes. Returns the size of the last
+    chunk, from which the testbench counts the words taken."""
+    chunk = 1024
+    last = 0
+    for first in range(0, len(words), chunk):
+        part = words[first : first + chunk]
+        s.cmd("drbg_load", len(part), s.word_file(f"{stem}{first // chunk}", part))
+        last = len(part)
+    return last
+
+
+def test_throughput_sustained(s, test, per_queue=20):
+    """Every queue backlogged with ML-KEM-768 Encaps on a 100-cycle memory, long enough to give
+    the spacing of records after the first one. All jobs take the same m."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    s.cmd("watchdog", 20000000)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    m_words = drbg_for(test, 4)
+    words = m_words * (NUM_QUEUES * per_queue)
+    last_chunk = drbg_load_chunks(s, words, "drbg")
+    ek, _ = keygen_pair(768, "fixed")
+    key, c = mlkem.encaps_internal(mlkem.ML_KEM_768, ek, engine.drbg_bytes(m_words))
+    s.cmd("blob", "c", f"{len(c):x}", s.byte_file("c", c))
+    s.cmd("blob", "K", "20", s.byte_file("K", key))
+    log2 = max(1, (per_queue - 1).bit_length())
+    rings = {}
+    jobs = []
+    for queue in range(NUM_QUEUES):
+        rings[queue] = ring_for(queue, log2)
+        setup_queue(s, queue, rings[queue])
+        for index in range(per_queue):
+            job = encaps_job(s, memory, queue, index, len(jobs), 768, ek, rings[queue], 0x7000 + len(jobs))
+            s.cmd("out", queue, index, f"{job.desc.addr1:x}", "c", f"{FILL:x}")
+            s.cmd("out", queue, index, f"{job.desc.addr2:x}", "K", f"{FILL:x}")
+            jobs.append(job)
+    record_lines(s, jobs, memory, keystore, rings)
+    for queue in rings:
+        s.wr("q", queue, "Q_DOORBELL", per_queue)
+    for queue in rings:
+        s.cmd("wait_records", queue, per_queue, 20000000)
+    s.cmd("drbg_taken", last_chunk, last_chunk)
+    s.cmd("throughput", "encaps768", 0, 5500)
+
+
+# queue weights of the fairness run: 1 to 8 twice
+def fairness_weight(queue):
+    return queue % 8 + 1
+
+
+# operation, parameter set and key source of the fairness run's jobs, taken in turn by each queue
+FAIRNESS_KINDS = [
+    (Opcode.KEYGEN, 512, False), (Opcode.ENCAPS, 768, False), (Opcode.DECAPS, 1024, True),
+    (Opcode.KEYGEN, 768, True), (Opcode.ENCAPS, 1024, False), (Opcode.DECAPS, 512, False),
+    (Opcode.KEYGEN, 1024, False), (Opcode.ENCAPS, 512, False), (Opcode.DECAPS, 768, True),
+    (Opcode.KEYGEN, 512, True), (Opcode.DECAPS, 1024, False), (Opcode.KEYGEN, 768, False),
+    (Opcode.DECAPS, 512, True), (Opcode.KEYGEN, 1024, True), (Opcode.DECAPS, 768, False),
+]
+FAIRNESS_POOL = 4
+FAIRNESS_INPUTS = 0x80_0000
+
+
+def fairness_inputs(queue, size):
+    """Addresses of a queue's read-only inputs of one parameter set: ek, dk, valid and tampered c."""
+    base = BUFFER_AREA + queue * BUFFER_STRIDE + FAIRNESS_INPUTS + {512: 0, 768: 1, 1024: 2}[size] * 0x4000
+    return {"ek": base, "dk": base + 0x800, "c0": base + 0x1800, "c1": base + 0x2000}
+
+
+def fairness_outputs(queue, pool):
+    """Output buffers of one of a queue's pool entries. A pool entry is used again only after the
+    record of its last job, when the testbench has checked and refilled it."""
+    base = BUFFER_AREA + queue * BUFFER_STRIDE + pool * 0x4000 + 0xFD0
+    return base, base + 0x800
+
+
+def fairness_descriptor(queue, index, kind, variant):
+    opcode, size, in_slot = kind
+    pset = PSET_BY_SIZE[size]
+    inputs = fairness_inputs(queue, size)
+    out0, out1 = fairness_outputs(queue, index % FAIRNESS_POOL)
+    tag = 0xFA00_0000 | queue << 16 | index
+    if opcode == Opcode.KEYGEN:
+        desc = Descriptor(opcode, pset, tag=tag, addr0=out0, addr1=0 if in_slot else out1)
+    elif opcode == Opcode.ENCAPS:
+        desc = Descriptor(opcode, pset, tag=tag, addr0=inputs["ek"], addr1=out0, addr2=out1)
+    else:
+        desc = Descriptor(opcode, pset, tag=tag, addr0=0 if in_slot else inputs["dk"],
+                          addr1=inputs[f"c{variant}"], addr2=out0)
+    if in_slot:
+        desc.key_slot, desc.slot = True, queue
+    return desc
+
+
+def test_fairness(s, test, records=3200, window=1000, margin=1.5):
+    """16 backlogged queues with weights 1 to 8 twice and every operation, parameter set and key
+    source, measured on the records as the specification's Scheduling section defines it. Every
+    DRBG run takes the same words, so that d = z for every KeyGen, and every slot holds the same
+    seed, which makes each job's outputs independent of the order of the runs."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    s.cmd("watchdog", 200000000)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queues = range(NUM_QUEUES)
+    weight_sum = sum(fairness_weight(q) for q in queues)
+    counts = {q: int(fairness_weight(q) * records * margin / weight_sum) + 8 for q in queues}
+    base_words = drbg_for(test, 4)
+    seed = engine.drbg_bytes(base_words)
+
+    # expected outputs of each kind, from the model
+    model_keys = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    model_keys.bind(0, 0)
+    assert model_keys.commit(0, 0, model_keys.slots[0].generation, seed + seed) == Status.OK
+    model_memory = engine.Memory()
+    for size in (512, 768, 1024):
+        params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+        ek, dk = mlkem.keygen_internal(params, seed, seed)
+        c = ciphertext(size, ek, "fairness")
+        for queue in list(queues) + [None]:
+            inputs = fairness_inputs(0 if queue is None else queue, size)
+            data = {"ek": ek, "dk": dk, "c0": c, "c1": flip_bit(c, 8 * len(c) // 2 + 3)}
+            for name, address in inputs.items():
+                if queue is None:
+                    model_memory.write(address, data[name])
+                    continue
+                memory.write(address, data[name])
+                s.cmd("load", f"{address:x}", f"{len(data[name]):x}",
+                      s.byte_file(f"q{queue}_{size}_{name}", data[name]))
+                s.cmd("region", queue, f"{address:x}", f"{len(data[name]):x}", "in")
+    blobs = {}
+    for kind in FAIRNESS_KINDS:
+        for variant in (0, 1) if kind[0] == Opcode.DECAPS else (0,):
+            desc = fairness_descriptor(0, 0, kind, variant)
+            words = iter([seed, seed])
+            result = engine.run_job(desc, 0, model_memory, model_keys, lambda n: b"".join(
+                next(words) for _ in range(n // 32)), NUM_KEY_SLOTS)
+            assert result.status == Status.OK and not result.refused, (kind, result.status)
+            names = {}
+            for name, data in result.outputs.items():
+                label = f"{kind[0].name.lower()}{kind[1]}{'s' if kind[2] else 'm'}{variant}_{name}"
+                s.cmd("blob", label, f"{len(data):x}", s.byte_file(label, data))
+                names[name] = label
+            blobs[kind, variant] = names
+
+    # queues, slots, weights and rings
+    for queue in queues:
+        ring = ring_for(queue, max(1, (counts[queue] - 1).bit_length()))
+        setup_queue(s, queue, ring)
+        bind_slot(s, keystore, queue, queue)
+        s.wr("p", 0, "P_WEIGHT", fairness_weight(queue), arg=queue, prot="priv")
+        for pool in range(FAIRNESS_POOL):
+            for address, length in zip(fairness_outputs(queue, pool), (0x800, 0xC70)):
+                s.cmd("region", queue, f"{address:x}", f"{length:x}", "out")
+                s.cmd("fill", f"{address:x}", f"{length:x}", f"{FILL:x}")
+        image = b""
+        demand = 0
+        for index in range(counts[queue]):
+            # the first job fills the queue's slot
+            kind = (Opcode.KEYGEN, (512, 768, 1024)[queue % 3], True) if index == 0 else \
+                FAIRNESS_KINDS[(queue + index) % len(FAIRNESS_KINDS)]
+            variant = index % 2 if kind[0] == Opcode.DECAPS else 0
+            desc = fairness_descriptor(queue, index, kind, variant)
+            image += desc.encode()
+            demand += engine.drbg_demand(desc) // 8
+            s.cmd("record", queue, index, f"{desc.tag:x}", int(Status.OK), ring.phase(index), 1)
+            for buffer in engine.buffer_plan(desc):
+                if buffer.output:
+                    s.cmd("out", queue, index, f"{getattr(desc, buffer.field):x}",
+                          blobs[kind, variant][buffer.name], f"{FILL:x}")
+        for first in range(0, len(image), 16384):
+            part = image[first : first + 16384]
+            s.cmd("load", f"{ring.desc_address(first // 64):x}", f"{len(part):x}",
+                  s.byte_file(f"q{queue}_ring{first // 16384}", part))
+        counts[queue] = (counts[queue], demand)
+    total_demand = sum(demand for _, demand in counts.values())
+    drbg_load_chunks(s, base_words * (total_demand // 4), "drbg")
+    for queue in queues:
+        s.wr("q", queue, "Q_DOORBELL", counts[queue][0])
+    s.cmd("wait_total", records, 200000000)
+    s.cmd("fairness", records, window, 50000,
+          *(f"{q}:{fairness_weight(q)}:{counts[q][0] - 1}" for q in queues))
+
+
+# constant time at the ports: jobs one at a time on an idle engine with fixed memory and DRBG timing
+
+
+CT_QUEUE = 6
+CT_IDLE = 1500
+
+
+def matrix_blocks(size, d):
+    """SHAKE128 blocks that SampleNTT takes for each entry of the matrix of KeyGen seed d."""
+    params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+    rho, _ = mlkem.hash_g(d + bytes([params.k]))
+    return [mlkem.sample_ntt(mlkem.matrix_seed(rho, i, j)).blocks
+            for i in range(params.k) for j in range(params.k)]
+
+
+def seeds_with_blocks(size, label, count):
+    """count KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry, that of the
+    first seed tried, found with the model."""
+    found = []
+    profile = None
+    number = 0
+    while len(found) < count:
+        d = fixed_seed(f"{label} d {size} {number}")
+        number += 1
+        blocks = matrix_blocks(size, d)
+        if profile is None:
+            profile = blocks
+        if blocks == profile:
+            found.append(d)
+    return found, profile
+
+
+def ct_run(s, jobs, results, groups):
+    """Ring each job's doorbell alone and count it once its record is in."""
+    for (job, result), (group, label) in zip(results, groups):
+        s.wr("q", job.queue, "Q_DOORBELL", job.index + 1)
+        s.cmd("wait_records", job.queue, job.index + 1, 400000)
+        check_results(s, job, result)
+        s.cmd("ct_count", group, label, job.queue, job.index)
+        s.cmd("wait", CT_IDLE)
+
+
+def ct_setup(s, test):
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    ring = ring_for(CT_QUEUE, 6)
+    setup_queue(s, CT_QUEUE, ring)
+    return memory, keystore, ring
+
+
+def ct_tampered(c):
+    """The ciphertext with one bit flipped in its first, a middle and its last byte."""
+    middle = len(c) // 2
+    return [("first", flip_bit(c, 3)), ("middle", flip_bit(c, 8 * middle + 6)), ("last", flip_bit(c, 8 * len(c) - 1))]
+
+
+def test_ct_decaps(s, test):
+    """Decaps with a key in memory: valid and tampered ciphertexts, another valid ciphertext, and
+    dk with another z, or another secret s and z, under the same ek, so the same rho."""
+    memory, keystore, ring = ct_setup(s, test)
+    jobs, groups = [], []
+    for size in (512, 768, 1024):
+        params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+        group = f"decaps{size}_memory"
+        ek, dk = keygen_pair(size, "fixed")
+        c = ciphertext(size, ek, "constant time a")
+        other_z = dk[:-32] + fixed_seed(f"ct other z {size}")
+        secret = hashlib.shake_256(f"ct other s {size}".encode()).digest(384 * params.k)
+        other_s = secret + dk[384 * params.k : -32] + fixed_seed(f"ct other z {size}")
+        cases = [("valid", dk, c)] + [(f"flip_{where}", dk, bad) for where, bad in ct_tampered(c)]
+        cases += [("other_c", dk, ciphertext(size, ek, "constant time b")),
+                  ("other_z", other_z, c), ("other_s_z", other_s, c)]
+        for label, key, text in cases:
+            number = len(jobs)
+            jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, key, text, ring, 0xC700 + number))
+            groups.append((group, label))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, []))
+    assert all(r.status == Status.OK for _, r in results)
+    ct_run(s, jobs, results, groups)
+    s.cmd("ct_check")
+
+
+def test_ct_decaps_slot(s, test):
+    """Decaps from a slot: valid and tampered ciphertexts and another valid one, then the same
+    after a KeyGen that keeps d, so rho, and changes z. The KeyGens to the slot are compared too."""
+    memory, keystore, ring = ct_setup(s, test)
+    slot = 27
+    bind_slot(s, keystore, slot, CT_QUEUE)
+    jobs, groups, words = [], [], []
+    for size in (512, 768, 1024):
+        params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+        d = fixed_seed(f"ct slot d {size}")
+        for turn in range(2):
+            z = fixed_seed(f"ct slot z {size} {turn}")
+            words += engine.drbg_words(d + z)
+            ek, _ = mlkem.keygen_internal(params, d, z)
+            number = len(jobs)
+            jobs.append(keygen_job(s, memory, CT_QUEUE, number, number, size, ring, 0xC800 + number, key_slot=slot))
+            groups.append((f"keygen{size}_slot", f"z{turn}"))
+            c = ciphertext(size, ek, "constant time slot a")
+            cases = [("valid", c)] + [(f"flip_{where}", bad) for where, bad in ct_tampered(c)]
+            if turn == 0:
+                cases.append(("other_c", ciphertext(size, ek, "constant time slot b")))
+            for label, text in cases:
+                number = len(jobs)
+                jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, None, text, ring, 0xC800 + number,
+                                       key_slot=slot))
+                groups.append((f"decaps{size}_slot", f"z{turn}_{label}"))
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert all(r.status == Status.OK for _, r in results)
+    ct_run(s, jobs, results, groups)
+    s.cmd("drbg_taken", len(words), len(words))
+    s.cmd("ct_check")
+
+
+def test_ct_keygen(s, test):
+    """KeyGen to memory with one d and three z, and with two more d whose matrices take the same
+    SHAKE128 blocks entry by entry."""
+    memory, keystore, ring = ct_setup(s, test)
+    jobs, groups, words = [], [], []
+    for size in (512, 768, 1024):
+        seeds, profile = seeds_with_blocks(size, "ct keygen", 3)
+        s.note(f"keygen{size}: every d takes SHAKE128 blocks {''.join(map(str, profile))} by matrix entry")
+        plan = [(0, 0), (0, 1), (0, 2), (1, 0), (2, 3)]
+        for d_number, z_number in plan:
+            z = fixed_seed(f"ct keygen z {size} {z_number}")
+            words += engine.drbg_words(seeds[d_number] + z)
+            number = len(jobs)
+            jobs.append(keygen_job(s, memory, CT_QUEUE, number, number, size, ring, 0xC900 + number))
+            groups.append((f"keygen{size}_memory", f"d{d_number}_z{z_number}"))
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert all(r.status == Status.OK for _, r in results)
+    ct_run(s, jobs, results, groups)
+    s.cmd("drbg_taken", len(words), len(words))
+    s.cmd("ct_check")
+
+
+def test_ct_encaps(s, test):
+    """Encaps with one ek and four m."""
+    memory, keystore, ring = ct_setup(s, test)
+    jobs, groups, words = [], [], []
+    for size in (512, 768, 1024):
+        ek, _ = keygen_pair(size, "fixed")
+        for turn in range(4):
+            words += engine.drbg_words(fixed_seed(f"ct encaps m {size} {turn}"))
+            number = len(jobs)
+            jobs.append(encaps_job(s, memory, CT_QUEUE, number, number, size, ek, ring, 0xCA00 + number))
+            groups.append((f"encaps{size}", f"m{turn}"))
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert all(r.status == Status.OK for _, r in results)
+    ct_run(s, jobs, results, groups)
+    s.cmd("drbg_taken", len(words), len(words))
+    s.cmd("ct_check")
+
+
+# Q_HEAD and the doorbell while the head descriptor is fetched or waits for a job context
+
+
+def head_busy_contexts(s, memory, keystore, rings, hold):
+    """Queues 1 and 2 each start a Decaps-1024 whose ciphertext reads are held back by `hold`
+    cycles, so both job contexts stay busy. Returns the jobs and their model results."""
+    ek, dk = keygen_pair(1024, "worst")
+    c = ciphertext(1024, ek, "head")
+    results = []
+    for queue in (1, 2):
+        rings[queue] = ring_for(queue, 2)
+        setup_queue(s, queue, rings[queue])
+        job = decaps_job(s, memory, queue, 0, 0, 1024, dk, c, rings[queue], 0x4EA0 + queue)
+        s.cmd("delay", f"{job.desc.addr1:x}", f"{job.desc.addr1 + len(c):x}", hold)
+        model = engine.QueueModel(queue, rings[queue], memory, keystore, NUM_KEY_SLOTS)
+        model.producer = 1
+        results += list(run_in_order(s, model, [job], []))
+    for queue in (1, 2):
+        s.wr("q", queue, "Q_DOORBELL", 1)
+    for queue in (1, 2):
+        s.poll("q", queue, "Q_HEAD", 1, 0x1FFF, 5000)
+    return results
+
+
+def head_waiting_job(s, memory, keystore, rings, queue, tag):
+    ring = rings[queue] = ring_for(queue, 2)
+    setup_queue(s, queue, ring)
+    ek, dk = keygen_pair(512, "fixed")
+    job = decaps_job(s, memory, queue, 0, 0, 512, dk, ciphertext(512, ek, "waiting"), ring, tag)
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    return job, model
+
+
+def test_head_waiting(s, test):
+    """Q_HEAD of a queue whose head descriptor waits for a context, both contexts busy with other
+    queues' jobs: the head has not advanced until the descriptor is handed to a context."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    rings = {}
+    busy = head_busy_contexts(s, memory, keystore, rings, 12000)
+    job, model = head_waiting_job(s, memory, keystore, rings, 5, 0x4EA5)
+    model.producer = 1
+    results = list(run_in_order(s, model, [job], []))
+    s.cmd("mark")
+    s.wr("q", 5, "Q_DOORBELL", 1)
+    s.cmd("wait_fetch", 5, 0, 3000, 0)
+    s.rd("q", 5, "Q_HEAD", 0)
+    s.rd("q", 5, "Q_DOORBELL", 1)
+    s.cmd("wait", 2000)
+    s.rd("q", 5, "Q_HEAD", 0)
+    # both contexts were still busy when Q_HEAD was read
+    for queue in (1, 2):
+        s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.cmd("wait_records", 5, 1, 200000)
+    s.rd("q", 5, "Q_HEAD", 1)
+    for queue in (1, 2):
+        s.cmd("wait_records", queue, 1, 200000)
+    for checked, result in busy + results:
+        check_results(s, checked, result)
+
+
+def test_doorbell_head(s, test):
+    """A doorbell write of the Q_HEAD value while the head descriptor waits for a context, and
+    while it is being fetched with a free context, is refused, and the descriptor runs."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    rings = {}
+    busy = head_busy_contexts(s, memory, keystore, rings, 12000)
+    job, model = head_waiting_job(s, memory, keystore, rings, 5, 0x4EB5)
+    assert model.doorbell(1)
+    back = OKAY if model.doorbell(0) else SLVERR
+    assert back == SLVERR
+    results = list(run_in_order(s, model, [job], []))
+    s.note("both contexts busy")
+    s.cmd("mark")
+    s.wr("q", 5, "Q_DOORBELL", 1)
+    s.cmd("wait_fetch", 5, 0, 3000, 0)
+    s.rd("q", 5, "Q_HEAD", 0)
+    s.wr("q", 5, "Q_DOORBELL", 0, resp=back)
+    s.rd("q", 5, "Q_DOORBELL", 1, mask=0x1FFF)
+    for queue in (1, 2):
+        s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.cmd("wait_records", 5, 1, 200000)
+    s.rd("q", 5, "Q_HEAD", 1)
+    for queue in (1, 2):
+        s.cmd("wait_records", queue, 1, 200000)
+    for checked, result in busy + results:
+        check_results(s, checked, result)
+
+    s.note("descriptor fetch held back, a context free")
+    other, other_model = head_waiting_job(s, memory, keystore, rings, 9, 0x4EB9)
+    fetch = rings[9].desc_address(0)
+    s.cmd("delay", f"{fetch:x}", f"{fetch + 0x40:x}", 3000)
+    assert other_model.doorbell(1)
+    back = OKAY if other_model.doorbell(0) else SLVERR
+    results = list(run_in_order(s, other_model, [other], []))
+    s.cmd("mark")
+    s.wr("q", 9, "Q_DOORBELL", 1)
+    s.cmd("wait_fetch", 9, 0, 1000, 1)
+    s.rd("q", 9, "Q_HEAD", 0)
+    s.wr("q", 9, "Q_DOORBELL", 0, resp=back)
+    s.rd("q", 9, "Q_DOORBELL", 1, mask=0x1FFF)
+    s.cmd("wait_records", 9, 1, 200000)
+    s.rd("q", 9, "Q_HEAD", 1)
+    for checked, result in results:
+        check_results(s, checked, result)
+
+
+TESTS.update({
+    "ct_decaps": test_ct_decaps,
+    "ct_decaps_slot": test_ct_decaps_slot,
+    "ct_keygen": test_ct_keygen,
+    "ct_encaps": test_ct_encaps,
+    "head_waiting": test_head_waiting,
+    "doorbell_head": test_doorbell_head,
+    "throughput_sustained": test_throughput_sustained,
+    "fairness": test_fairness,
+})
+
+
 # the same tests run from a random initial state
 VARIANT_SUFFIX = "_rinit"
 

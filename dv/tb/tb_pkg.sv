@@ -143,6 +143,27 @@ package tb_pkg;
   lite_result_t lite_results[int unsigned];
   int unsigned lite_next_id;
 
+  // records in write order, for the fairness windows
+  typedef struct {
+    int unsigned     queue;
+    int unsigned     index;
+    longint unsigned cycles;
+    longint unsigned cycle;
+  } record_log_t;
+
+  record_log_t record_log[$];
+
+  // outputs checked when the job's record is written, then refilled so that the next job of the
+  // same buffers cannot pass on old contents
+  typedef struct {
+    longint unsigned addr;
+    string           blob;
+    logic [7:0]      refill;
+  } output_check_t;
+
+  byte_q_t blobs[string];
+  output_check_t output_checks[MAX_QUEUES][int unsigned][$];
+
   // jobs whose outputs depend on where their drbg run starts
   int unsigned job_words[int unsigned];
   int unsigned optional_words[int unsigned];
@@ -287,7 +308,9 @@ package tb_pkg;
       fetch_cycle[q].delete();
       record_b_cycle[q].delete();
       record_fetch_cycle[q].delete();
+      output_checks[q].delete();
     end
+    record_log.delete();
   endfunction
 
   // descriptor fetch seen on AR with ID 0
@@ -304,6 +327,38 @@ package tb_pkg;
     longint unsigned value = 0;
     for (int i = count - 1; i >= 0; i--) value = (value << 8) | data[first+i];
     return value;
+  endfunction
+
+  function automatic void check_outputs(int unsigned queue, int unsigned index);
+    if (!output_checks[queue].exists(index)) return;
+    foreach (output_checks[queue][index][k]) begin
+      output_check_t entry = output_checks[queue][index][k];
+      int unsigned differ = 0;
+      checks++;
+      if (!blobs.exists(entry.blob)) begin
+        fail($sformatf("queue %0d record %0d: no expected data %s", queue, index, entry.blob));
+        continue;
+      end
+      foreach (blobs[entry.blob][i]) begin
+        logic [7:0] seen = mem_read(entry.addr + i);
+        if (seen !== blobs[entry.blob][i]) begin
+          if (differ == 0)
+            fail($sformatf(
+                 "queue %0d record %0d %s at %010h: byte %0d is %02h, expected %02h",
+                 queue,
+                 index,
+                 entry.blob,
+                 entry.addr,
+                 i,
+                 seen,
+                 blobs[entry.blob][i]
+                 ));
+          differ++;
+        end
+        mem_write(entry.addr + i, entry.refill);
+      end
+    end
+    output_checks[queue].delete(index);
   endfunction
 
   // a write burst whose response has been handed to the engine
@@ -390,6 +445,8 @@ package tb_pkg;
       fail($sformatf(
            "queue %0d record %0d of a refused descriptor has CYCLES %0d", queue, index, cycles));
     end
+    check_outputs(queue, want.index);
+    record_log.push_back('{queue, want.index, cycles, cycle});
     record_b_cycle[queue][want.index] = cycle;
     record_fetch_cycle[queue][want.index] = fetched;
     note($sformatf("queue %0d record %0d status %0d cycles %0d", queue, index, status, cycles));

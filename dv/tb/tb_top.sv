@@ -434,6 +434,8 @@ module tb_top
   bit random_init;
   logic [7:0] buffer[BUFFER_BYTES];
   logic [63:0] word_buffer[DRBG_WORDS];
+  longint unsigned ct_spans[string][$];
+  longint unsigned ct_cycles[string][$];
 
   task automatic wait_cycles(longint unsigned count);
     repeat (count) @(posedge clk);
@@ -604,6 +606,105 @@ module tb_top
     foreach (sums[i]) if (sums[i] == uncovered) explained = 1'b1;
     checks++;
     if (!explained) fail($sformatf("%0d DRBG words were taken by no checked job", uncovered));
+  endtask
+
+  // fairness RECORDS WINDOW LIMIT_PPM QUEUE:WEIGHT:LAST...: the window error of the specification's
+  // Scheduling section over the first RECORDS records, for queues backlogged from before the first
+  // record to after the last one (none of them has had its LAST descriptor fetched yet)
+  task automatic fairness(const ref string words[$]);
+    int unsigned total;
+    int unsigned window;
+    real limit;
+    int unsigned weight[MAX_QUEUES];
+    bit member[MAX_QUEUES];
+    int unsigned weight_sum = 0;
+    longint unsigned sums[MAX_QUEUES];
+    longint unsigned sum_all;
+    real worst[int unsigned];
+    int unsigned worst_queue[int unsigned];
+    int unsigned worst_start[int unsigned];
+    if (words.size() < 5) begin
+      fail($sformatf("script line %0d: fairness needs records, window, limit and queues",
+                     line_number));
+      return;
+    end
+    total  = dec(words[1]);
+    window = dec(words[2]);
+    limit  = real'(dec(words[3])) / 1.0e6;
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      member[q] = 1'b0;
+      sums[q]   = 0;
+    end
+    checks++;
+    if (record_log.size() < total || total < window) begin
+      fail($sformatf("fairness: %0d records, %0d asked for, window %0d", record_log.size(), total,
+                     window));
+      return;
+    end
+    for (int i = 4; i < words.size(); i++) begin
+      int unsigned queue;
+      int unsigned queue_weight;
+      int unsigned last;
+      int unsigned slot;
+      if ($sscanf(words[i], "%d:%d:%d", queue, queue_weight, last) != 3 || queue >= MAX_QUEUES) begin
+        fail({"fairness: cannot read ", words[i]});
+        return;
+      end
+      weight[queue] = queue_weight;
+      member[queue] = 1'b1;
+      weight_sum += queue_weight;
+      slot = last & ((1 << rings[queue].log2) - 1);
+      if (fetch_cycle[queue].exists(slot) && fetch_cycle[queue][slot] <= record_log[total-1].cycle)
+        fail($sformatf(
+             "fairness: queue %0d fetched its last descriptor %0d at cycle %0d, before record %0d, so it may not have stayed backlogged",
+             queue,
+             last,
+             fetch_cycle[queue][slot],
+             total
+             ));
+    end
+    for (int i = 0; i < total; i++) begin
+      if (!member[record_log[i].queue]) begin
+        fail($sformatf("fairness: record %0d is of queue %0d, which is not measured", i,
+                       record_log[i].queue));
+        return;
+      end
+    end
+
+    // slide the window one record at a time
+    for (int i = 0; i < window; i++) sums[record_log[i].queue] += record_log[i].cycles;
+    for (int start = 0; start + window <= total; start++) begin
+      if (start > 0) begin
+        sums[record_log[start-1].queue] -= record_log[start-1].cycles;
+        sums[record_log[start+window-1].queue] += record_log[start+window-1].cycles;
+      end
+      sum_all = 0;
+      for (int q = 0; q < MAX_QUEUES; q++) if (member[q]) sum_all += sums[q];
+      for (int q = 0; q < MAX_QUEUES; q++) begin
+        real share;
+        real weighted;
+        real error;
+        if (!member[q]) continue;
+        share = real'(sums[q]) / real'(sum_all);
+        weighted = real'(weight[q]) / real'(weight_sum);
+        error = (share > weighted ? share - weighted : weighted - share) / weighted;
+        if (!worst.exists(weight[q]) || error > worst[weight[q]]) begin
+          worst[weight[q]] = error;
+          worst_queue[weight[q]] = q;
+          worst_start[weight[q]] = start;
+        end
+      end
+    end
+    $display("fairness: %0d records, %0d windows of %0d, limit %0.1f%%", total, total - window + 1,
+             window, 100.0 * limit);
+    foreach (worst[w]) begin
+      checks++;
+      $display("fairness weight %0d: worst error %0.2f%% (queue %0d, window from record %0d)", w,
+               100.0 * worst[w], worst_queue[w], worst_start[w]);
+      if (worst[w] > limit)
+        fail($sformatf("fairness weight %0d: worst error %0.2f%% is above %0.1f%%", w,
+                       100.0 * worst[w], 100.0 * limit));
+    end
   endtask
 
   task automatic run_script();
@@ -1000,6 +1101,115 @@ module tb_top
       end
       "mark": begin
         mark_cycle = cycle;
+      end
+      "blob": begin
+        // blob NAME LEN FILE: expected data for output checks at record time
+        byte_q_t data;
+        expect_words(words, 4);
+        if (load_buffer(words[3], hex(words[2]))) begin
+          for (int i = 0; i < hex(words[2]); i++) data.push_back(buffer[i]);
+          blobs[words[1]] = data;
+        end
+      end
+      "out": begin
+        // out QUEUE INDEX ADDR BLOB REFILL
+        output_check_t entry;
+        expect_words(words, 6);
+        entry.addr = hex(words[3]);
+        entry.blob = words[4];
+        entry.refill = 8'(hex(words[5]));
+        output_checks[dec(words[1])][dec(words[2])].push_back(entry);
+      end
+      "wait_total": begin
+        // wait_total COUNT TIMEOUT: records of all queues
+        longint unsigned start = cycle;
+        expect_words(words, 3);
+        while (record_log.size() < dec(words[1])) begin
+          if (cycle - start > dec(words[2])) begin
+            fail($sformatf("line %0d: %0d records after %0d cycles, expected %0d", line_number,
+                           record_log.size(), cycle - start, dec(words[1])));
+            finish_test();
+            return;
+          end
+          @(posedge clk);
+        end
+      end
+      "wait_fetch": begin
+        // wait_fetch QUEUE INDEX TIMEOUT REQUIRED: a fetch of the descriptor after the mark
+        int unsigned queue;
+        int unsigned slot;
+        longint unsigned start = cycle;
+        expect_words(words, 5);
+        queue = dec(words[1]);
+        slot  = dec(words[2]) & ((1 << rings[queue].log2) - 1);
+        while (!(fetch_cycle[queue].exists(slot) && fetch_cycle[queue][slot] >= mark_cycle)
+               && cycle - start <= dec(words[3]))
+          @(posedge clk);
+        if (fetch_cycle[queue].exists(slot) && fetch_cycle[queue][slot] >= mark_cycle) begin
+          note($sformatf("queue %0d descriptor %0d fetched at cycle %0d", queue, dec(words[2]),
+                         fetch_cycle[queue][slot]));
+        end else if (dec(words[4]) != 0) begin
+          fail($sformatf("line %0d: queue %0d descriptor %0d not fetched within %0d cycles",
+                         line_number, queue, dec(words[2]), dec(words[3])));
+        end else begin
+          note($sformatf("queue %0d descriptor %0d not fetched within %0d cycles", queue, dec(
+                         words[2]), dec(words[3])));
+        end
+      end
+      "ct_count": begin
+        // ct_count GROUP LABEL QUEUE INDEX: fetch-to-record count and CYCLES of one job
+        int unsigned queue;
+        int unsigned index;
+        longint unsigned span;
+        longint unsigned job_cycles = 0;
+        bit found = 1'b0;
+        expect_words(words, 5);
+        queue = dec(words[3]);
+        index = dec(words[4]);
+        checks++;
+        foreach (record_log[i]) begin
+          if (record_log[i].queue == queue && record_log[i].index == index) begin
+            job_cycles = record_log[i].cycles;
+            found = 1'b1;
+          end
+        end
+        if (!found || !record_b_cycle[queue].exists(index) || record_fetch_cycle[queue][index] == 0)
+        begin
+          fail($sformatf("ct_count %s %s: no fetch and record seen for queue %0d index %0d",
+                         words[1], words[2], queue, index));
+        end else begin
+          span = record_b_cycle[queue][index] - record_fetch_cycle[queue][index];
+          $display("constant time %s %s: %0d cycles from fetch to record, CYCLES %0d", words[1],
+                   words[2], span, job_cycles);
+          ct_spans[words[1]].push_back(span);
+          ct_cycles[words[1]].push_back(job_cycles);
+        end
+      end
+      "ct_check": begin
+        // every group's counts are equal
+        foreach (ct_spans[group]) begin
+          longint unsigned low_span = ct_spans[group].min()[0];
+          longint unsigned high_span = ct_spans[group].max()[0];
+          longint unsigned low_cycles = ct_cycles[group].min()[0];
+          longint unsigned high_cycles = ct_cycles[group].max()[0];
+          checks++;
+          if (low_span != high_span || low_cycles != high_cycles)
+            fail($sformatf(
+                 "constant time %s: %0d jobs differ, %0d to %0d cycles from fetch to record, CYCLES %0d to %0d",
+                 group,
+                 ct_spans[group].size(),
+                 low_span,
+                 high_span,
+                 low_cycles,
+                 high_cycles
+                 ));
+          else
+            $display("constant time %s: %0d jobs, all %0d cycles from fetch to record, CYCLES %0d",
+                     group, ct_spans[group].size(), low_span, low_cycles);
+        end
+      end
+      "fairness": begin
+        fairness(words);
       end
       "in_debt": begin
         // in_debt QUEUE 0|1: whether the queue's deficit is below zero, so a test knows its case
