@@ -1655,6 +1655,13 @@ def matrix_blocks(size, d):
             for i in range(params.k) for j in range(params.k)]
 
 
+def matrix_triples(size, d):
+    params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+    rho, _ = mlkem.hash_g(d + bytes([params.k]))
+    return sum(mlkem.sample_ntt(mlkem.matrix_seed(rho, i, j)).triples
+               for i in range(params.k) for j in range(params.k))
+
+
 def seeds_with_blocks(size, label, count):
     """count KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry, that of the
     first seed tried, found with the model."""
@@ -1769,6 +1776,8 @@ def test_ct_keygen(s, test):
     for size in (512, 768, 1024):
         seeds, profile = seeds_with_blocks(size, "ct keygen", 3)
         s.note(f"keygen{size}: every d takes SHAKE128 blocks {''.join(map(str, profile))} by matrix entry")
+        for number, d in enumerate(seeds):
+            s.note(f"keygen{size}: d{number} takes {matrix_triples(size, d)} 3-byte groups in all")
         plan = [(0, 0), (0, 1), (0, 2), (1, 0), (2, 3)]
         for d_number, z_number in plan:
             z = fixed_seed(f"ct keygen z {size} {z_number}")
@@ -1797,6 +1806,31 @@ def test_ct_encaps(s, test):
             number = len(jobs)
             jobs.append(encaps_job(s, memory, CT_QUEUE, number, number, size, ek, ring, 0xCA00 + number))
             groups.append((f"encaps{size}", f"m{turn}"))
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert all(r.status == Status.OK for _, r in results)
+    ct_run(s, jobs, results, groups)
+    s.cmd("drbg_taken", len(words), len(words))
+    s.cmd("ct_check")
+
+
+def test_ct_encaps_ek(s, test):
+    """Encaps with one m and three ek whose matrices take the same SHAKE128 blocks entry by entry.
+    The ek is public, so only those blocks may change the count."""
+    memory, keystore, ring = ct_setup(s, test)
+    jobs, groups, words = [], [], []
+    for size in (512, 768, 1024):
+        params = engine.PSET_PARAMS[PSET_BY_SIZE[size]]
+        seeds, profile = seeds_with_blocks(size, "ct keygen", 3)
+        s.note(f"encaps{size}: every ek takes SHAKE128 blocks {''.join(map(str, profile))} by matrix entry")
+        for turn, d in enumerate(seeds):
+            ek, _ = mlkem.keygen_internal(params, d, fixed_seed(f"ct keygen z {size} 0"))
+            words += engine.drbg_words(fixed_seed(f"ct encaps m {size} 0"))
+            number = len(jobs)
+            jobs.append(encaps_job(s, memory, CT_QUEUE, number, number, size, ek, ring, 0xCB00 + number))
+            groups.append((f"encaps{size}_ek", f"d{turn}"))
     s.cmd("drbg_load", len(words), s.word_file("drbg", words))
     model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
     model.producer = len(jobs)
@@ -1922,6 +1956,7 @@ TESTS.update({
     "ct_decaps_slot": test_ct_decaps_slot,
     "ct_keygen": test_ct_keygen,
     "ct_encaps": test_ct_encaps,
+    "ct_encaps_ek": test_ct_encaps_ek,
     "head_waiting": test_head_waiting,
     "doorbell_head": test_doorbell_head,
     "throughput_sustained": test_throughput_sustained,
