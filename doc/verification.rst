@@ -182,3 +182,30 @@ The two waivers are given in the table. Row m15 changes the reset value of ``s_a
 Three survivors of the first run got new test cases. The polynomial unit test now checks that a partition's lock stays high from the cycle after a locking command is taken until its ``done``, runs an NTT and an add cut off in the cycle after acceptance (m16), and runs NTTs, adds and subtracts back to back against the sum of their cycle budgets plus one pipeline fill (m20). The sampler test offers a second command from the cycle after the first is taken and checks both results (m22). One row (m28) left the table because its fault, a constant index past the end of an array, does not build, and a later draw added m31.
 
 No row fell on the completion unit or the key store. CI runs ``make mutants UNITS="regs sched dma keccak sampler poly codec spad"``, every unit with rows except the sequencer, which took 116 s. The sequencer's rows are left out of CI because ``make mutants UNITS=seq`` took 381 s, most of it the eqy proof of m03.
+
+Performance runs
+----------------
+
+``make perf`` runs the long measurements of the whole engine, outside ``make ci``. The tests are listed in ``dv/tests/perf_tests.txt`` and are ordinary top-level tests of ``dv/tb/tb_top.sv``. Every record is checked against the model, and so is every output, at the moment its job's record is written. The target runs two tests at a time with one simulator thread each, and a failing test that is named in the known-issues list does not fail it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+     - Run time
+   * - ``perf.fairness``
+     - 16 queues with weights 1 to 8 twice, each posted 1.5 times its weighted share of 3,200 jobs plus 8, in turn KeyGen, Encaps and Decaps at all three parameter sets with the key in memory and in a slot, 100-cycle memory
+     - worst window error 14.45% (weight 1), 8.40% (2), 5.25% (3), 4.19% (4), 3.41% (5), 2.76% (6), 3.10% (7) and 2.37% (8), over 3,200 records and 2,201 windows, against 5%
+     - 353 s for 16.7 million cycles
+   * - ``perf.throughput_sustained``
+     - 320 ML-KEM-768 Encaps, 20 in each of the 16 queues, all posted at once, 100-cycle memory
+     - 4,073 cycles a job, the mean spacing of the records after the first, against one per 5,500
+     - 71 s for 1.3 million cycles
+
+The run times were measured on this machine's shared cores and include generating the cases and building the testbench. With one simulator thread and both job contexts busy, the simulator ran the engine at about 47,000 cycles a second in ``perf.fairness``, so 3,000 records take about six minutes.
+
+The fairness test computes the error of the Scheduling section of the specification. The records are taken in the order their write responses reach the engine, and for every window of 1,000 consecutive records among the first 3,200 the share of each queue's ``CYCLES`` is compared with its weight over the sum of all 16 weights. The test prints each weight's worst error over its two queues and all windows, and fails when one is above 5%. All 16 queues count as backlogged throughout every window, because every doorbell is written before the first record and the test fails when any queue's last descriptor has been fetched before the last record measured.
+
+Every DRBG run of the fairness and throughput tests takes the same words, so every KeyGen has d equal to z, every slot holds the same seed, and every job's outputs are known whatever the order of the runs. Each queue of the fairness test writes its outputs into four sets of buffers in turn. The testbench checks a job's outputs when its record is written and then fills them with the fill pattern again, so that a later job of the same buffers cannot pass on old contents. A queue has at most two jobs dispatched and not completed, so no later job writes those buffers before the check.

@@ -53,7 +53,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 | `make formal` | the SymbiYosys proofs at four queues |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv`, each run against its test on a copy |
 
-[doc/verification.rst](doc/verification.rst) describes the coverage, the proofs and the mutants.
+[doc/verification.rst](doc/verification.rst) describes the coverage, the proofs and the mutants. `make perf`, outside CI, runs the long measurements of the whole engine (fairness and sustained throughput), which that page describes too.
 
 `make synth` synthesizes the default build at the slow corner. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
@@ -79,13 +79,28 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | ML-KEM-768 Decaps latency, key in memory | 7,712 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
 | ML-KEM-768 Decaps latency, key in a slot | 10,502 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,044 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,073 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,552 cells, 36 macros, 43 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 13 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
 
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 15.9% (weight 1), 7.6% (2), 6.0% (3), 4.1% to 2.7% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
+| fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 14.45% (weight 1), 8.40% (2), 5.25% (3), 4.19% to 2.37% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
 | Decaps cycle count, valid against tampered ciphertext | equal at ML-KEM-768 (key in memory and in a slot) and ML-KEM-1024 (key in a slot), measured at the sequencer | equal | `make test` (`unit.seq`) |
+| Decaps cycle count at the ports, valid against tampered ciphertexts and other secret inputs | equal at all three parameter sets, key in memory and in a slot (table below) | equal | `make test` (`top.ct_decaps`, `top.ct_decaps_slot`) |
 | line and branch coverage of the RTL | 99.1% of lines, 98.1% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
+
+Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time and the secret inputs changed while the matrix seed rho stays fixed. Every count of a row and parameter set was equal, except where the row says otherwise.
+
+| job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
+| --- | --- | --- | --- | --- | --- |
+| KeyGen, key to memory | three z with one d | 2,877 | 4,546 | 6,423 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,565 | 4,076 | 5,794 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,448 | 5,101 | 7,010 | `make test` (`top.ct_encaps`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,388 | 7,712 | 10,301 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 6,927 | 10,502 | 15,060 | `make test` (`top.ct_decaps_slot`) |
+
+KeyGen seeds d of different rho whose matrices take the same SHAKE128 blocks entry by entry, and Encaps with the public keys of those seeds, give counts up to 3 cycles apart (`top.ct_keygen`, `top.ct_encaps_ek`). This follows rho, which is public, but the specification allows only the block count.
 
 The fairness target is missed for weights 1 to 3, and the scratchpad's layout is not clean. These, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
