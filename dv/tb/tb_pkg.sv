@@ -331,7 +331,7 @@ package tb_pkg;
 
   function automatic void check_outputs(int unsigned queue, int unsigned index);
     if (!output_checks[queue].exists(index)) return;
-    foreach (output_checks[queue][index][k]) begin
+    for (int k = 0; k < output_checks[queue][index].size(); k++) begin
       output_check_t entry = output_checks[queue][index][k];
       int unsigned differ = 0;
       checks++;
@@ -339,7 +339,7 @@ package tb_pkg;
         fail($sformatf("queue %0d record %0d: no expected data %s", queue, index, entry.blob));
         continue;
       end
-      foreach (blobs[entry.blob][i]) begin
+      for (int i = 0; i < blobs[entry.blob].size(); i++) begin
         logic [7:0] seen = mem_read(entry.addr + i);
         if (seen !== blobs[entry.blob][i]) begin
           if (differ == 0)
