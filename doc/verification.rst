@@ -198,13 +198,13 @@ Performance runs
    * - ``perf.fairness``
      - 16 queues with weights 1 to 8 twice, each posted 1.5 times its weighted share of 3,200 jobs plus 8, in turn KeyGen, Encaps and Decaps at all three parameter sets with the key in memory and in a slot, 100-cycle memory
      - worst window error 14.45% (weight 1), 8.40% (2), 5.25% (3), 4.19% (4), 3.41% (5), 2.76% (6), 3.10% (7) and 2.37% (8), over 3,200 records and 2,201 windows, against 5%
-     - 353 s for 16.7 million cycles
+     - 338 s and 353 s in two runs, for 16.7 million cycles
    * - ``perf.throughput_sustained``
      - 320 ML-KEM-768 Encaps, 20 in each of the 16 queues, all posted at once, 100-cycle memory
      - 4,073 cycles a job, the mean spacing of the records after the first, against one per 5,500
-     - 71 s for 1.3 million cycles
+     - 71 s and 135 s in two runs, for 1.3 million cycles
 
-The run times were measured on this machine's shared cores and include generating the cases and building the testbench. With one simulator thread and both job contexts busy, the simulator ran the engine at about 47,000 cycles a second in ``perf.fairness``, so 3,000 records take about six minutes.
+The run times were measured by ``make perf`` on this machine's shared cores, whose load varied between the runs, and include generating the cases and building the testbench. With one simulator thread and both job contexts busy, the simulator ran the engine at about 48,000 cycles a second in ``perf.fairness``, so 3,000 records take about six minutes.
 
 The fairness test computes the error of the Scheduling section of the specification. The records are taken in the order their write responses reach the engine, and for every window of 1,000 consecutive records among the first 3,200 the share of each queue's ``CYCLES`` is compared with its weight over the sum of all 16 weights. The test prints each weight's worst error over its two queues and all windows, and fails when one is above 5%. All 16 queues count as backlogged throughout every window, because every doorbell is written before the first record and the test fails when any queue's last descriptor has been fetched before the last record measured.
 

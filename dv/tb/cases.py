@@ -1701,7 +1701,8 @@ def ct_setup(s, test):
 def ct_tampered(c):
     """The ciphertext with one bit flipped in its first, a middle and its last byte."""
     middle = len(c) // 2
-    return [("first", flip_bit(c, 3)), ("middle", flip_bit(c, 8 * middle + 6)), ("last", flip_bit(c, 8 * len(c) - 1))]
+    return [("first", flip_bit(c, 3)), ("middle", flip_bit(c, 8 * middle + 6)),
+            ("last", flip_bit(c, 8 * len(c) - 1))]
 
 
 def test_ct_decaps(s, test):
@@ -1747,7 +1748,8 @@ def test_ct_decaps_slot(s, test):
             words += engine.drbg_words(d + z)
             ek, _ = mlkem.keygen_internal(params, d, z)
             number = len(jobs)
-            jobs.append(keygen_job(s, memory, CT_QUEUE, number, number, size, ring, 0xC800 + number, key_slot=slot))
+            jobs.append(keygen_job(s, memory, CT_QUEUE, number, number, size, ring, 0xC800 + number,
+                                   key_slot=slot))
             groups.append((f"keygen{size}_slot", f"z{turn}"))
             c = ciphertext(size, ek, "constant time slot a")
             cases = [("valid", c)] + [(f"flip_{where}", bad) for where, bad in ct_tampered(c)]
@@ -1755,8 +1757,8 @@ def test_ct_decaps_slot(s, test):
                 cases.append(("other_c", ciphertext(size, ek, "constant time slot b")))
             for label, text in cases:
                 number = len(jobs)
-                jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, None, text, ring, 0xC800 + number,
-                                       key_slot=slot))
+                jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, None, text, ring,
+                                       0xC800 + number, key_slot=slot))
                 groups.append((f"decaps{size}_slot", f"z{turn}_{label}"))
     s.cmd("drbg_load", len(words), s.word_file("drbg", words))
     model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)

@@ -333,7 +333,7 @@ package tb_pkg;
     if (!output_checks[queue].exists(index)) return;
     for (int k = 0; k < output_checks[queue][index].size(); k++) begin
       output_check_t entry = output_checks[queue][index][k];
-      int unsigned differ = 0;
+      int unsigned   differ = 0;
       checks++;
       if (!blobs.exists(entry.blob)) begin
         fail($sformatf("queue %0d record %0d: no expected data %s", queue, index, entry.blob));

@@ -624,8 +624,8 @@ module tb_top
     int unsigned worst_queue[int unsigned];
     int unsigned worst_start[int unsigned];
     if (words.size() < 5) begin
-      fail($sformatf("script line %0d: fairness needs records, window, limit and queues",
-                     line_number));
+      fail($sformatf(
+           "script line %0d: fairness needs records, window, limit and queues", line_number));
       return;
     end
     total  = dec(words[1]);
@@ -637,8 +637,8 @@ module tb_top
     end
     checks++;
     if (record_log.size() < total || total < window) begin
-      fail($sformatf("fairness: %0d records, %0d asked for, window %0d", record_log.size(), total,
-                     window));
+      fail($sformatf(
+           "fairness: %0d records, %0d asked for, window %0d", record_log.size(), total, window));
       return;
     end
     for (int i = 4; i < words.size(); i++) begin
@@ -646,7 +646,9 @@ module tb_top
       int unsigned queue_weight;
       int unsigned last;
       int unsigned slot;
-      if ($sscanf(words[i], "%d:%d:%d", queue, queue_weight, last) != 3 || queue >= MAX_QUEUES) begin
+      if ($sscanf(
+              words[i], "%d:%d:%d", queue, queue_weight, last
+          ) != 3 || queue >= MAX_QUEUES) begin
         fail({"fairness: cannot read ", words[i]});
         return;
       end
@@ -665,8 +667,9 @@ module tb_top
     end
     for (int i = 0; i < total; i++) begin
       if (!member[record_log[i].queue]) begin
-        fail($sformatf("fairness: record %0d is of queue %0d, which is not measured", i,
-                       record_log[i].queue));
+        fail($sformatf(
+             "fairness: record %0d is of queue %0d, which is not measured", i, record_log[i].queue
+             ));
         return;
       end
     end
@@ -702,8 +705,12 @@ module tb_top
       $display("fairness weight %0d: worst error %0.2f%% (queue %0d, window from record %0d)", w,
                100.0 * worst[w], worst_queue[w], worst_start[w]);
       if (worst[w] > limit)
-        fail($sformatf("fairness weight %0d: worst error %0.2f%% is above %0.1f%%", w,
-                       100.0 * worst[w], 100.0 * limit));
+        fail($sformatf(
+             "fairness weight %0d: worst error %0.2f%% is above %0.1f%%",
+             w,
+             100.0 * worst[w],
+             100.0 * limit
+             ));
     end
   endtask
 
@@ -1115,8 +1122,8 @@ module tb_top
         // out QUEUE INDEX ADDR BLOB REFILL
         output_check_t entry;
         expect_words(words, 6);
-        entry.addr = hex(words[3]);
-        entry.blob = words[4];
+        entry.addr   = hex(words[3]);
+        entry.blob   = words[4];
         entry.refill = 8'(hex(words[5]));
         output_checks[dec(words[1])][dec(words[2])].push_back(entry);
       end
@@ -1124,10 +1131,19 @@ module tb_top
         // wait_total COUNT TIMEOUT: records of all queues
         longint unsigned start = cycle;
         expect_words(words, 3);
-        while (record_log.size() < dec(words[1])) begin
+        while (record_log.size() < dec(
+            words[1]
+        )) begin
           if (cycle - start > dec(words[2])) begin
-            fail($sformatf("line %0d: %0d records after %0d cycles, expected %0d", line_number,
-                           record_log.size(), cycle - start, dec(words[1])));
+            fail($sformatf(
+                 "line %0d: %0d records after %0d cycles, expected %0d",
+                 line_number,
+                 record_log.size(),
+                 cycle - start,
+                 dec(
+                     words[1]
+                 )
+                 ));
             finish_test();
             return;
           end
@@ -1142,18 +1158,44 @@ module tb_top
         expect_words(words, 5);
         queue = dec(words[1]);
         slot  = dec(words[2]) & ((1 << rings[queue].log2) - 1);
-        while (!(fetch_cycle[queue].exists(slot) && fetch_cycle[queue][slot] >= mark_cycle)
-               && cycle - start <= dec(words[3]))
-          @(posedge clk);
+        while (!(fetch_cycle[queue].exists(
+            slot
+        ) && fetch_cycle[queue][slot] >= mark_cycle) && cycle - start <= dec(
+            words[3]
+        ))
+        @(posedge clk);
         if (fetch_cycle[queue].exists(slot) && fetch_cycle[queue][slot] >= mark_cycle) begin
-          note($sformatf("queue %0d descriptor %0d fetched at cycle %0d", queue, dec(words[2]),
-                         fetch_cycle[queue][slot]));
+          note($sformatf(
+               "queue %0d descriptor %0d fetched at cycle %0d",
+               queue,
+               dec(
+                   words[2]
+               ),
+               fetch_cycle[queue][slot]
+               ));
         end else if (dec(words[4]) != 0) begin
-          fail($sformatf("line %0d: queue %0d descriptor %0d not fetched within %0d cycles",
-                         line_number, queue, dec(words[2]), dec(words[3])));
+          fail($sformatf(
+               "line %0d: queue %0d descriptor %0d not fetched within %0d cycles",
+               line_number,
+               queue,
+               dec(
+                   words[2]
+               ),
+               dec(
+                   words[3]
+               )
+               ));
         end else begin
-          note($sformatf("queue %0d descriptor %0d not fetched within %0d cycles", queue, dec(
-                         words[2]), dec(words[3])));
+          note($sformatf(
+               "queue %0d descriptor %0d not fetched within %0d cycles",
+               queue,
+               dec(
+                   words[2]
+               ),
+               dec(
+                   words[3]
+               )
+               ));
         end
       end
       "ct_count": begin
@@ -1173,10 +1215,16 @@ module tb_top
             found = 1'b1;
           end
         end
-        if (!found || !record_b_cycle[queue].exists(index) || record_fetch_cycle[queue][index] == 0)
-        begin
-          fail($sformatf("ct_count %s %s: no fetch and record seen for queue %0d index %0d",
-                         words[1], words[2], queue, index));
+        if (!found || !record_b_cycle[queue].exists(
+                index
+            ) || record_fetch_cycle[queue][index] == 0) begin
+          fail($sformatf(
+               "ct_count %s %s: no fetch and record seen for queue %0d index %0d",
+               words[1],
+               words[2],
+               queue,
+               index
+               ));
         end else begin
           span = record_b_cycle[queue][index] - record_fetch_cycle[queue][index];
           $display("constant time %s %s: %0d cycles from fetch to record, CYCLES %0d", words[1],
@@ -1188,10 +1236,10 @@ module tb_top
       "ct_check": begin
         // every group's counts are equal
         foreach (ct_spans[group]) begin
-          longint unsigned low_span = ct_spans[group].min()[0];
-          longint unsigned high_span = ct_spans[group].max()[0];
-          longint unsigned low_cycles = ct_cycles[group].min()[0];
-          longint unsigned high_cycles = ct_cycles[group].max()[0];
+          longint unsigned low_span = ct_spans[group].min() [0];
+          longint unsigned high_span = ct_spans[group].max() [0];
+          longint unsigned low_cycles = ct_cycles[group].min() [0];
+          longint unsigned high_cycles = ct_cycles[group].max() [0];
           checks++;
           if (low_span != high_span || low_cycles != high_cycles)
             fail($sformatf(
@@ -1204,8 +1252,13 @@ module tb_top
                  high_cycles
                  ));
           else
-            $display("constant time %s: %0d jobs, all %0d cycles from fetch to record, CYCLES %0d",
-                     group, ct_spans[group].size(), low_span, low_cycles);
+            $display(
+                "constant time %s: %0d jobs, all %0d cycles from fetch to record, CYCLES %0d",
+                group,
+                ct_spans[group].size(),
+                low_span,
+                low_cycles
+            );
         end
       end
       "fairness": begin
