@@ -204,17 +204,46 @@ The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``
 Scheduling
 ----------
 
-Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed 24-bit deficit, zero after reset and after a restart.
+Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed deficit. The deficit is kept per unit of weight, as a balance B equal to the deficit in cycles times 840/w (840 is the least common multiple of 1 to 8), so balances of queues with different weights compare directly and every charge is exact. B is zero after reset and after a restart, is 32 bits wide and saturates at -2^31.
 
-- A queue is eligible when it is backlogged, its head is not held back, and its deficit is zero or more or it holds a first-job pass. The head is held back while the queue has two descriptors dispatched and not completed, while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
-- A queue that has no job in flight and an empty ring receives a first-job pass when it becomes backlogged. The pass is used by its next dispatch, whatever its deficit. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. An idle queue's first job is therefore never held back by the debt of its earlier jobs.
-- A grant pointer moves only while a job context is free. It offers the context to the next eligible queue after the last queue granted, in queue-number order, starts one job there and moves past it.
-- A job is charged at dispatch the constant estimate of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends. A refused descriptor is charged nothing.
-- When a context is free, no queue is eligible, and some backlogged queue whose head is not held back is in debt, every queue gains w times ``P_QUANTUM``. No refill raises a deficit above w times ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a deficit.
+- A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while the queue has two descriptors dispatched and not completed, while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
+- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below). K is the balance the queue will have half-way through its head job. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue granted, in queue-number order.
+- A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1. A refused descriptor is charged nothing.
+- When a context is free, no first-job pass is waiting, and every eligible queue is in debt (B below zero), every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
+- A queue that has no job in flight and an empty ring receives a first-job pass when it becomes backlogged. Queues that hold a pass come before all others: the grant goes to the first backlogged pass holder after the last queue granted whose head is not held back, and while that queue's head is still being fetched no other grant is made. The pass is used by the dispatch or refusal of the queue's head. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. An idle queue's first job is therefore never held back by the debt of its earlier jobs.
 
-A change of a weight or of ``P_QUANTUM`` applies from the next refill. With equal weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its deficit.
+The estimates E are:
+
+========== ======= ======= ========
+Operation  512     768     1024
+========== ======= ======= ========
+KeyGen     3,000   4,300   6,000
+Encaps     3,700   5,300   7,400
+Decaps     5,000   7,500   10,500
+Decaps,    7,000   10,200  14,000
+key slot
+========== ======= ======= ========
+
+A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, and a change of a weight applies from the next charge and the next head fetch of the queue. With any weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance.
 
 Fairness is measured on the records. Take the completed jobs of all queues in record-write order and, for every window of 1,000 consecutive records, the sum S_q of ``CYCLES`` over queue q's records in the window and S the sum over all queues. A queue's share is S_q / S and its weighted share is w_q divided by the sum of the weights of the queues that are backlogged throughout the window. The error of a queue in a window is the absolute difference of the two shares divided by the weighted share, and the requirement is an error of at most 5% for every queue and window.
+
+Jobs are whole, and this sets a floor under the window error that no scheduler can go below. The fairness test runs 16 backlogged queues with weights 1 to 8 twice (a weight sum of 72) and draws each job evenly from ten operations whose ``CYCLES`` run from 2,329 (KeyGen-512 to a slot) to 14,833 (Decaps-1024 from a slot), with a mean of 6,506. A window of 1,000 records then holds about 6.51 million cycles, and a queue of weight w is due w/72 of them, about 90,400 w cycles or 13.9 w jobs. As the window slides by one record, a queue's sum S_q drops by a whole job when its first record leaves the window and rises by a whole job when its own next record enters, while its weighted share barely moves. One job more or less in a window therefore moves the error by the following amounts.
+
+====== =============== ============= ============ =============
+Weight Jobs per window Shortest job  Mean job     Longest job
+====== =============== ============= ============ =============
+1      13.9            2.6%          7.2%         16.4%
+2      27.8            1.3%          3.6%         8.2%
+3      41.7            0.9%          2.4%         5.5%
+4      55.6            0.6%          1.8%         4.1%
+5      69.4            0.5%          1.4%         3.3%
+6      83.3            0.4%          1.2%         2.7%
+7      97.2            0.4%          1.0%         2.3%
+8      111.1           0.3%          0.9%         2.1%
+====== =============== ============= ============ =============
+
+Over the 3,001 windows of a 4,000-record run, a queue's error swings through at least one of its own jobs, so its worst window error is at least half the longest job it runs in the run. A scheduler that serves a queue when it is furthest behind its share leaves it one whole job behind just before that job's record, so the worst window error is close to a whole longest job. With Decaps-1024 from a slot in the mix, the floor is between 8.2% and 16.4% for weight 1, between 4.1% and 8.2% for weight 2 and between 2.7% and 5.5% for weight 3. Keying the grant to the balance at the middle of the head job, rather than at its start, is meant to keep a queue's error between the two ends.
 
 Memory access
 -------------
