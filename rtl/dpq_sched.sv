@@ -17,8 +17,9 @@ module dpq_sched
 );
 
   localparam int unsigned QUEUE_SEL_W = $clog2(NUM_QUEUES);
-  localparam int unsigned SETTLE_W = 2;
-  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = 2'd2;
+  localparam int unsigned ORDER_LATENCY = 1 + ($clog2(NUM_QUEUES) + 1) / 2;
+  localparam int unsigned SETTLE_W = 3;
+  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(ORDER_LATENCY);
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
 
   typedef enum logic [2:0] {
@@ -41,7 +42,7 @@ module dpq_sched
   logic [NUM_QUEUES-1:0] held_valid_q;
   head_t [NUM_QUEUES-1:0] head_info_q;
   logic [NUM_QUEUES-1:0] pass_q;
-  logic [NUM_QUEUES-1:0] backlogged_prev_q;
+  logic [NUM_QUEUES-1:0] posted_prev_q;
   logic [NUM_QUEUES-1:0] quiet_prev_q;
   logic [NUM_QUEUES-1:0] halting_q;
   logic [NUM_QUEUES-1:0] halted_q;
@@ -85,6 +86,7 @@ module dpq_sched
   // per-queue view
   logic [NUM_QUEUES-1:0][IDX_W-1:0] mask;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] completed;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] posted_count;
   logic [NUM_QUEUES-1:0] posted;
   logic [NUM_QUEUES-1:0] stopped;
   logic [NUM_QUEUES-1:0] running;
@@ -94,10 +96,8 @@ module dpq_sched
   logic [NUM_QUEUES-1:0] slot_clash;
   logic [NUM_QUEUES-1:0] held;
   logic [NUM_QUEUES-1:0] in_debt;
-  logic [NUM_QUEUES-1:0] credit;
   logic [NUM_QUEUES-1:0] eligible;
   logic [NUM_QUEUES-1:0] pending;
-  logic [NUM_QUEUES-1:0] debtor;
   logic [NUM_QUEUES-1:0] dispatching;
   logic [NUM_QUEUES-1:0] records_open;
   logic [NUM_QUEUES-1:0] fetching;
@@ -110,11 +110,15 @@ module dpq_sched
 
     assign mask[queue] = index_mask(qcfg.ring_log2[queue]);
     assign completed[queue] = cpl.cpl_index[queue] & mask[queue];
-    assign posted[queue] = (qcfg.doorbell[queue] & mask[queue]) != head_q[queue];
+    // a producer more than a ring ahead of the head is behind it, so nothing is posted
+    assign posted_count[queue] = (qcfg.doorbell[queue] - head_q[queue]) & mask[queue];
+    assign posted[queue] = posted_count[queue] != '0
+        && posted_count[queue] <= (mask[queue] >> 1) + 1'b1;
     assign stopped[queue] = !qcfg.enable[queue] || qcfg.force_disable[queue]
         || halting_q[queue] || halted_q[queue];
     assign running[queue] = !stopped[queue] && qcfg.ring_log2[queue] != '0;
-    assign backlogged[queue] = running[queue] && posted[queue];
+    // a fetched head runs whatever the doorbell does meanwhile
+    assign backlogged[queue] = running[queue] && (posted[queue] || held_valid_q[queue]);
     assign ahead = (head_q[queue] - completed[queue]) & mask[queue];
     assign count_held[queue] = ahead >= IDX_W'(2);
 
@@ -129,54 +133,12 @@ module dpq_sched
     assign slot_clash[queue] = head_info_q[queue].key_slot && ctx_same_slot != '0;
     assign held[queue] = count_held[queue] || (held_valid_q[queue]
         && (slot_clash[queue] || (head_info_q[queue].fence && older[queue])));
-    assign credit[queue] = !in_debt[queue] || pass_q[queue];
-    assign eligible[queue] = backlogged[queue] && held_valid_q[queue] && !held[queue]
-        && credit[queue];
-    assign pending[queue] = backlogged[queue] && !held_valid_q[queue] && !count_held[queue]
-        && credit[queue];
-    assign debtor[queue] = backlogged[queue] && held_valid_q[queue] && !held[queue]
-        && !credit[queue];
+    assign eligible[queue] = backlogged[queue] && held_valid_q[queue] && !held[queue];
+    assign pending[queue] = backlogged[queue] && !held_valid_q[queue] && !count_held[queue];
     assign dispatching[queue] = state_q != S_IDLE && cur_q == QUEUE_SEL_W'(queue);
     assign records_open[queue] = ctx_record != '0
         || (fail_rec_valid_q && fail_rec_q.queue == QUEUE_W'(queue))
         || (rec_out_valid_q && rec_out_q.queue == QUEUE_W'(queue)) || cpl.pending[queue];
-  end
-
-  // arbiter pipeline: vectors, then the pick after the pointer, then the decision
-  logic [NUM_QUEUES-1:0] eligible_q;
-  logic [NUM_QUEUES-1:0] pending_q;
-  logic debt_any_q;
-  logic pick_found_q;
-  logic pick_eligible_q;
-  logic [QUEUE_SEL_W-1:0] pick_q;
-  logic debt_pick_q;
-  logic [NUM_QUEUES-1:0] offered;
-  logic pick_found;
-  logic [QUEUE_SEL_W-1:0] pick;
-
-  assign offered = eligible_q | pending_q;
-
-  assign pick_found = offered != '0;
-  assign pick = QUEUE_SEL_W'(onehot_index(first_after(MAX_QUEUES'(offered), QUEUE_W'(pointer_q))));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eligible_q <= '0;
-      pending_q <= '0;
-      debt_any_q <= 1'b0;
-      pick_found_q <= 1'b0;
-      pick_eligible_q <= 1'b0;
-      pick_q <= '0;
-      debt_pick_q <= 1'b0;
-    end else begin
-      eligible_q <= eligible;
-      pending_q <= pending;
-      debt_any_q <= debtor != '0;
-      pick_found_q <= pick_found;
-      pick_eligible_q <= eligible_q[pick];
-      pick_q <= pick;
-      debt_pick_q <= debt_any_q;
-    end
   end
 
   // free context for a grant
@@ -195,11 +157,11 @@ module dpq_sched
   logic refill_go;
   logic correct_go;
   logic [CHARGE_W-1:0] cur_charge;
+  logic signed [BALANCE_W-1:0] balance[NUM_QUEUES];
   assign correct_go = job.end_valid && ctx_busy_q[job.end_ctx];
 
   dpq_sched_deficit #(
-      .NUM_QUEUES(NUM_QUEUES),
-      .CHARGE_W  (CHARGE_W)
+      .NUM_QUEUES(NUM_QUEUES)
   ) u_deficit (
       .clk(clk),
       .rst_n(rst_n),
@@ -214,6 +176,7 @@ module dpq_sched
       .correct_queue(ctx_queue_q[job.end_ctx]),
       .correct_charge(ctx_charge_q[job.end_ctx]),
       .correct_cycles(ctx_cycles_q[job.end_ctx]),
+      .balance(balance),
       .in_debt(in_debt),
       .busy(deficit_busy),
       .updated(deficit_updated)
@@ -262,9 +225,41 @@ module dpq_sched
   assign store_go = done_valid && done_keep && running[done_queue] && !done_error
       && !held_valid_q[done_queue];
 
+  // grant order
+  logic grant_go;
+  logic order_changed;
+  logic order_found;
+  logic [QUEUE_SEL_W-1:0] order_pick;
+  logic order_ready;
+  logic order_pass;
+  logic order_refill;
+
+  dpq_sched_order #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .weight(qcfg.weight),
+      .eligible(eligible),
+      .pending(pending),
+      .pass(pass_q),
+      .in_debt(in_debt),
+      .balance(balance),
+      .pointer(pointer_q),
+      .grant(grant_go),
+      .head_load(store_go),
+      .head_queue(done_queue),
+      .head_charge(charge_of(opcode_e'(4'(done_held.opcode)), done_held.pset, done_head.key_slot)),
+      .changed(order_changed),
+      .found(order_found),
+      .pick(order_pick),
+      .pick_ready(order_ready),
+      .pick_pass(order_pass),
+      .refill_due(order_refill)
+  );
+
   // held descriptors, one per queue
   held_t held_read;
-  logic  grant_go;
 
   dpq_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -272,7 +267,7 @@ module dpq_sched
   ) u_held (
       .clk(clk),
       .rd_en(grant_go),
-      .rd_addr(pick_q),
+      .rd_addr(order_pick),
       .rd_data(held_read),
       .wr_en(store_go),
       .wr_addr(done_queue),
@@ -292,8 +287,8 @@ module dpq_sched
 
   assign decide = settle_q == '0 && state_q == S_IDLE && job.init_done && ctx_available != '0
       && !deficit_busy;
-  assign grant_go = decide && pick_found_q && pick_eligible_q;
-  assign refill_go = decide && !pick_found_q && debt_pick_q;
+  assign grant_go = decide && order_found && order_ready && !order_refill;
+  assign refill_go = decide && order_refill;
   assign still = held_valid_q[cur_q] && running[cur_q];
   assign key_answer = key.rsp_valid
       && (state_q == S_KEY_WAIT || (state_q == S_KEY_REQ && key.req_ready));
@@ -317,16 +312,20 @@ module dpq_sched
       pointer_q <= QUEUE_SEL_W'(NUM_QUEUES - 1);
       settle_q <= SETTLE_CYCLES;
     end else begin
-      if (state_q != S_IDLE || refill_go || deficit_updated) settle_q <= SETTLE_CYCLES;
-      else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+      // a cancelled grant leaves the pointer where it was
+      if (consume_go) pointer_q <= cur_q;
+      if (state_q != S_IDLE || refill_go || deficit_updated || order_changed) begin
+        settle_q <= SETTLE_CYCLES;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
       case (state_q)
         S_IDLE: begin
           if (grant_go) begin
-            cur_q <= pick_q;
+            cur_q <= order_pick;
             cur_ctx <= !ctx_available[0];
-            cur_head <= head_info_q[pick_q];
+            cur_head <= head_info_q[order_pick];
             cur_gen <= '0;
-            pointer_q <= pick_q;
             state_q <= S_READ;
           end
         end
@@ -537,7 +536,7 @@ module dpq_sched
       held_valid_q <= '0;
       head_info_q <= '0;
       pass_q <= '0;
-      backlogged_prev_q <= '0;
+      posted_prev_q <= '0;
       quiet_prev_q <= '0;
       halting_q <= '0;
       halted_q <= '0;
@@ -546,13 +545,13 @@ module dpq_sched
       error_pulse_q <= '0;
     end else begin
       error_pulse_q <= '0;
-      backlogged_prev_q <= backlogged;
+      posted_prev_q <= posted;
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         quiet_prev_q[queue] <= head_q[queue] == completed[queue] && !older[queue];
 
-        // first job of a queue that was idle
-        if (!backlogged[queue]) pass_q[queue] <= 1'b0;
-        else if (!backlogged_prev_q[queue] && quiet_prev_q[queue]) pass_q[queue] <= 1'b1;
+        // first job posted to an empty ring with nothing in flight, kept until the head goes
+        if (!posted[queue] || halting_q[queue] || halted_q[queue]) pass_q[queue] <= 1'b0;
+        else if (!posted_prev_q[queue] && quiet_prev_q[queue]) pass_q[queue] <= 1'b1;
 
         // a stopped queue lets go of its held descriptor
         if (!running[queue]) held_valid_q[queue] <= 1'b0;
@@ -573,7 +572,6 @@ module dpq_sched
         end
       end
 
-      if (grant_go) pass_q[pick_q] <= 1'b0;
 
       if (store_go) begin
         held_valid_q[done_queue] <= 1'b1;
@@ -583,14 +581,15 @@ module dpq_sched
       if (consume_go) begin
         head_q[cur_q] <= (head_q[cur_q] + 1'b1) & mask[cur_q];
         held_valid_q[cur_q] <= 1'b0;
+        pass_q[cur_q] <= 1'b0;
       end
 
       if (fetch_fault) begin
-        halting_q[done_queue] <= 1'b1;
+        halting_q[done_queue]   <= 1'b1;
         halt_code_q[done_queue] <= HALT_DESC_BUS;
       end
       if (cpl.halt_valid && drop_free[cpl_halt_queue]) begin
-        halting_q[cpl_halt_queue] <= 1'b1;
+        halting_q[cpl_halt_queue]   <= 1'b1;
         halt_code_q[cpl_halt_queue] <= HALT_CPL_BUS;
       end
     end
@@ -611,6 +610,6 @@ module dpq_sched
 
   // the completion unit owns its restart; fetch status is only for the checker
   logic unused_sched;
-  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding};
+  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding, order_pass};
 
 endmodule

@@ -1,6 +1,7 @@
 `ifndef SYNTHESIS
 module dpq_sched_chk
   import dpq_pkg::*;
+  import dpq_sched_pkg::*;
 #(
     parameter int unsigned NUM_QUEUES  = 16,
     parameter int unsigned QUEUE_SEL_W = 4
@@ -63,7 +64,16 @@ module dpq_sched_chk
     input rec_t                                       rec,
     input logic    [ NUM_QUEUES-1:0]                  cpl_pending,
     input logic                                       charge,
-    input logic    [           13:0]                  charge_amount
+    input logic    [           13:0]                  charge_amount,
+    input logic    [ NUM_QUEUES-1:0]                  pass,
+    input logic    [ NUM_QUEUES-1:0]                  eligible,
+    input logic    [ NUM_QUEUES-1:0]                  pending,
+    input logic    [ NUM_QUEUES-1:0]                  in_debt,
+    input logic    [QUEUE_SEL_W-1:0]                  pick,
+    input logic                                       pick_pass,
+    input logic    [ NUM_QUEUES-1:0]                  order_eligible,
+    input logic    [ NUM_QUEUES-1:0]                  order_served,
+    input logic    [ NUM_QUEUES-1:0][ORDER_KEY_W-1:0] order_key
 );
 
   localparam int unsigned DESC_SHIFT = 6;
@@ -261,6 +271,37 @@ module dpq_sched_chk
       rec
   ));
 
+  // grant order: the largest key, or a pass holder in place of a queue already granted while it
+  // waits; the arbiter sees the vectors one cycle late
+  logic [NUM_QUEUES-1:0] pass_offered;
+  assign pass_offered = pass & (eligible | pending);
+
+  a_pass_first :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && !pick_pass |-> $past(
+      pass_offered
+  ) == '0 || !order_served[pick]);
+  a_pass_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && pick_pass |-> $past(
+      pass_offered[pick]
+  ));
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
+    a_largest_key :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant && !pick_pass && order_eligible[queue] |-> order_key[queue] <= order_key[pick]);
+  end
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> $past(eligible[pick]));
+  a_refill_in_debt :
+  assert property (@(posedge clk) disable iff (!rst_n) refill |-> $past(
+      (eligible & ~in_debt) == '0 && eligible != '0
+  ));
+
+  c_pass_over_key :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant && pick_pass && (order_eligible & ~pass) != '0);
+  c_key_over_pointer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant && !pick_pass && (order_eligible & ~(NUM_QUEUES'(1) << pick)) != '0);
   c_fence_wait :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_fence);
   c_refill :
@@ -332,6 +373,15 @@ bind dpq_sched dpq_sched_chk #(
     .rec(cpl.rec),
     .cpl_pending(cpl.pending),
     .charge(charge_go),
-    .charge_amount(cur_charge)
+    .charge_amount(cur_charge),
+    .pass(pass_q),
+    .eligible(eligible),
+    .pending(pending),
+    .in_debt(in_debt),
+    .pick(order_pick),
+    .pick_pass(order_pass),
+    .order_eligible(u_order.eligible_q),
+    .order_served(u_order.served_q),
+    .order_key(u_order.key_q)
 );
 `endif

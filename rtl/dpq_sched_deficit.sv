@@ -1,43 +1,44 @@
 module dpq_sched_deficit
   import dpq_pkg::*;
+  import dpq_sched_pkg::*;
 #(
     parameter  int unsigned NUM_QUEUES  = 16,
-    parameter  int unsigned CHARGE_W    = 14,
     localparam int unsigned QUEUE_SEL_W = $clog2(NUM_QUEUES)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
-    input  logic [  QUANTUM_W-1:0]               quantum,
-    input  logic [ NUM_QUEUES-1:0]               backlogged,
-    input  logic                                 refill,
-    input  logic                                 charge_valid,
-    input  logic [QUEUE_SEL_W-1:0]               charge_queue,
-    input  logic [   CHARGE_W-1:0]               charge_amount,
-    input  logic                                 correct_valid,
-    input  logic [QUEUE_SEL_W-1:0]               correct_queue,
-    input  logic [   CHARGE_W-1:0]               correct_charge,
-    input  logic [    CYCLE_W-1:0]               correct_cycles,
-    output logic [ NUM_QUEUES-1:0]               in_debt,
-    output logic                                 busy,
-    output logic                                 updated
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
+    input  logic        [  QUANTUM_W-1:0]               quantum,
+    input  logic        [ NUM_QUEUES-1:0]               backlogged,
+    input  logic                                        refill,
+    input  logic                                        charge_valid,
+    input  logic        [QUEUE_SEL_W-1:0]               charge_queue,
+    input  logic        [   CHARGE_W-1:0]               charge_amount,
+    input  logic                                        correct_valid,
+    input  logic        [QUEUE_SEL_W-1:0]               correct_queue,
+    input  logic        [   CHARGE_W-1:0]               correct_charge,
+    input  logic        [    CYCLE_W-1:0]               correct_cycles,
+    output logic signed [  BALANCE_W-1:0]               balance       [NUM_QUEUES],
+    output logic        [ NUM_QUEUES-1:0]               in_debt,
+    output logic                                        busy,
+    output logic                                        updated
 );
 
-  localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_W;
-  localparam int unsigned SUM_W = DEFICIT_W + 2;
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
-  localparam logic [DEFICIT_W-1:0] CYCLES_MAX = DEFICIT_W'(2 ** (DEFICIT_W - 1) - 1);
+  localparam int unsigned DELTA_W = CORRECT_CYCLES_W + 2;
+  localparam int unsigned PRODUCT_W = DELTA_W + SHARE_W;
+  localparam int unsigned SUM_W = BALANCE_W + 1;
+  localparam logic signed [BALANCE_W-1:0] BALANCE_MIN = {1'b1, {(BALANCE_W - 1) {1'b0}}};
+  localparam logic [CYCLE_W-1:0] CYCLES_MAX = CYCLE_W'(2 ** CORRECT_CYCLES_W - 1);
   localparam int unsigned PENDING = NUM_CTX;
 
-  logic signed [DEFICIT_W-1:0] deficit_q[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_q;
+  logic signed [BALANCE_W-1:0] balance_q[NUM_QUEUES];
+
+  // refill credit, the same for every weight in balance units
+  logic [CREDIT_W-1:0] credit_q;
+  logic [CREDIT_W-1:0] credit_next;
   logic credit_changed_q;
 
-  // credit per round
-  logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_next;
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_credit
-    assign credit_next[queue] = CREDIT_W'(weight[queue]) * CREDIT_W'(quantum);
-  end
+  assign credit_next = CREDIT_W'(quantum) * CREDIT_W'(WEIGHT_LCM);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,30 +56,40 @@ module dpq_sched_deficit
 
   logic [PENDING_W-1:0] pending_count_q;
   logic [PENDING-1:0][QUEUE_SEL_W-1:0] pending_queue_q;
-  logic signed [DEFICIT_W:0] pending_delta_q[PENDING];
-  logic [DEFICIT_W-1:0] cycles_clamped;
-  logic signed [DEFICIT_W:0] delta_in;
+  logic signed [DELTA_W-1:0] pending_delta_q[PENDING];
+  logic [CORRECT_CYCLES_W-1:0] cycles_clamped;
+  logic signed [DELTA_W-1:0] delta_in;
+  logic take_pending;
+  logic [PENDING_W-1:0] count_after_take;
 
-  assign cycles_clamped = (correct_cycles > CYCLE_W'(CYCLES_MAX)) ? CYCLES_MAX
-      : DEFICIT_W'(correct_cycles);
-  assign delta_in = (DEFICIT_W + 1)'(correct_charge) - (DEFICIT_W + 1)'(cycles_clamped);
+  assign cycles_clamped = (correct_cycles > CYCLES_MAX) ? CORRECT_CYCLES_W'(CYCLES_MAX)
+      : CORRECT_CYCLES_W'(correct_cycles);
+  assign delta_in = DELTA_W'(correct_charge) - DELTA_W'(cycles_clamped);
 
-  // a correction takes two cycles, add then clamp
+  // update pipeline: select, scale, add, clamp
+  logic select_valid_q;
+  logic [QUEUE_SEL_W-1:0] select_queue_q;
+  logic signed [DELTA_W-1:0] select_delta_q;
+  logic [SHARE_W-1:0] select_share_q;
+  logic scale_valid_q;
+  logic [QUEUE_SEL_W-1:0] scale_queue_q;
+  logic signed [PRODUCT_W-1:0] scale_product_q;
   logic sum_valid_q;
   logic [QUEUE_SEL_W-1:0] sum_queue_q;
   logic signed [SUM_W-1:0] sum_q;
-  logic take_pending;
-  logic [PENDING_W-1:0] count_after_take;
-  logic signed [DEFICIT_W-1:0] sum_clamped;
+  logic in_flight;
+  logic signed [BALANCE_W-1:0] sum_clamped;
   logic signed [SUM_W-1:0] sum_credit;
 
-  assign take_pending = pending_count_q != '0 && !sum_valid_q;
+  assign in_flight = select_valid_q || scale_valid_q || sum_valid_q;
+  assign take_pending = pending_count_q != '0 && !in_flight && !charge_valid;
   assign count_after_take = pending_count_q - PENDING_W'(take_pending);
-  assign sum_credit = SUM_W'(credit_q[sum_queue_q]);
+  assign sum_credit = SUM_W'(credit_q);
+
   always_comb begin
-    if (sum_q < SUM_W'(DEFICIT_MIN)) sum_clamped = DEFICIT_MIN;
-    else if (sum_q > sum_credit) sum_clamped = DEFICIT_W'(sum_credit);
-    else sum_clamped = DEFICIT_W'(sum_q);
+    if (sum_q < SUM_W'(BALANCE_MIN)) sum_clamped = BALANCE_MIN;
+    else if (sum_q > sum_credit) sum_clamped = BALANCE_W'(sum_credit);
+    else sum_clamped = BALANCE_W'(sum_q);
   end
 
   always_ff @(posedge clk) begin
@@ -86,6 +97,13 @@ module dpq_sched_deficit
       pending_count_q <= '0;
       pending_queue_q <= '0;
       for (int entry = 0; entry < PENDING; entry++) pending_delta_q[entry] <= '0;
+      select_valid_q <= 1'b0;
+      select_queue_q <= '0;
+      select_delta_q <= '0;
+      select_share_q <= '0;
+      scale_valid_q <= 1'b0;
+      scale_queue_q <= '0;
+      scale_product_q <= '0;
       sum_valid_q <= 1'b0;
       sum_queue_q <= '0;
       sum_q <= '0;
@@ -101,52 +119,55 @@ module dpq_sched_deficit
         pending_delta_q[PENDING_SEL_W'(count_after_take)] <= delta_in;
       end
       pending_count_q <= count_after_take + PENDING_W'(correct_valid);
-      sum_valid_q <= take_pending;
-      if (take_pending) begin
-        sum_queue_q <= pending_queue_q[0];
-        sum_q <= SUM_W'(deficit_q[pending_queue_q[0]]) + SUM_W'(pending_delta_q[0]);
+
+      // a charge never meets an update in flight, because it waits for busy to fall
+      select_valid_q  <= charge_valid || take_pending;
+      if (charge_valid) begin
+        select_queue_q <= charge_queue;
+        select_delta_q <= -DELTA_W'(charge_amount);
+        select_share_q <= unit_share(weight[charge_queue]);
+      end else if (take_pending) begin
+        select_queue_q <= pending_queue_q[0];
+        select_delta_q <= pending_delta_q[0];
+        select_share_q <= unit_share(weight[pending_queue_q[0]]);
       end
+
+      scale_valid_q <= select_valid_q;
+      scale_queue_q <= select_queue_q;
+      scale_product_q <= select_delta_q * $signed({1'b0, select_share_q});
+
+      sum_valid_q <= scale_valid_q;
+      sum_queue_q <= scale_queue_q;
+      sum_q <= SUM_W'(balance_q[scale_queue_q]) + SUM_W'(scale_product_q);
     end
   end
 
-  // deficit update, at most one kind per cycle
-  logic signed [  DEFICIT_W:0] charged;
-  logic signed [DEFICIT_W-1:0] charged_clamped;
-  assign charged = (DEFICIT_W + 1)'(deficit_q[charge_queue]) - (DEFICIT_W + 1)'(charge_amount);
-  assign charged_clamped = (charged < (DEFICIT_W + 1)'(DEFICIT_MIN)) ? DEFICIT_MIN
-      : DEFICIT_W'(charged);
-
+  // balance update, at most one kind per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) deficit_q[queue] <= '0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) balance_q[queue] <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        logic signed [DEFICIT_W-1:0] current;
-        logic signed [DEFICIT_W-1:0] credit;
-        logic signed [DEFICIT_W-1:0] refilled;
-        current  = deficit_q[queue];
-        credit   = DEFICIT_W'(credit_q[queue]);
+        logic signed [BALANCE_W-1:0] current;
+        logic signed [BALANCE_W-1:0] credit;
+        logic signed [BALANCE_W-1:0] refilled;
+        current  = balance_q[queue];
+        credit   = BALANCE_W'(credit_q);
         refilled = (current >= 0) ? credit : current + credit;
         if (!backlogged[queue] && refilled > 0) refilled = '0;
-        if (sum_valid_q) begin
-          if (sum_queue_q == QUEUE_SEL_W'(queue)) deficit_q[queue] <= sum_clamped;
-          else if (current > credit) deficit_q[queue] <= credit;
-        end else if (refill) begin
-          deficit_q[queue] <= refilled;
-        end else if (charge_valid && charge_queue == QUEUE_SEL_W'(queue)) begin
-          deficit_q[queue] <= charged_clamped;
-        end else if (current > credit) begin
-          deficit_q[queue] <= credit;
-        end
+        if (sum_valid_q && sum_queue_q == QUEUE_SEL_W'(queue)) balance_q[queue] <= sum_clamped;
+        else if (refill) balance_q[queue] <= refilled;
+        else if (current > credit) balance_q[queue] <= credit;
       end
     end
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_debt
-    assign in_debt[queue] = deficit_q[queue] < 0;
+    assign in_debt[queue] = balance_q[queue] < 0;
   end
 
-  assign busy = pending_count_q != '0 || sum_valid_q || credit_changed_q;
-  assign updated = sum_valid_q || refill || charge_valid || credit_changed_q;
+  assign balance = balance_q;
+  assign busy = pending_count_q != '0 || in_flight || credit_changed_q;
+  assign updated = sum_valid_q || refill || credit_changed_q;
 
 endmodule

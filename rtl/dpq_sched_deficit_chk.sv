@@ -1,40 +1,50 @@
 `ifndef SYNTHESIS
 module dpq_sched_deficit_chk
   import dpq_pkg::*;
+  import dpq_sched_pkg::*;
 #(
-    parameter int unsigned NUM_QUEUES = 16
+    parameter int unsigned NUM_QUEUES  = 16,
+    parameter int unsigned QUEUE_SEL_W = 4
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic        [NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
-    input logic        [ QUANTUM_W-1:0]               quantum,
-    input logic        [NUM_QUEUES-1:0]               backlogged,
-    input logic                                       refill,
-    input logic                                       charge,
-    input logic                                       busy,
-    input logic                                       correct,
-    input logic        [           1:0]               pending,
-    input logic signed [ DEFICIT_W-1:0]               deficit   [NUM_QUEUES]
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
+    input logic        [  QUANTUM_W-1:0]               quantum,
+    input logic        [ NUM_QUEUES-1:0]               backlogged,
+    input logic                                        refill,
+    input logic                                        charge,
+    input logic        [QUEUE_SEL_W-1:0]               charge_queue,
+    input logic        [   CHARGE_W-1:0]               charge_amount,
+    input logic                                        busy,
+    input logic                                        correct,
+    input logic        [QUEUE_SEL_W-1:0]               correct_queue,
+    input logic        [   CHARGE_W-1:0]               correct_charge,
+    input logic        [    CYCLE_W-1:0]               correct_cycles,
+    input logic        [            1:0]               pending,
+    input logic signed [  BALANCE_W-1:0]               balance       [NUM_QUEUES]
 );
 
-  localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_W;
+  localparam int unsigned CHARGE_DELAY = 4;
+  localparam longint BALANCE_MIN = -(longint'(1) << (BALANCE_W - 1));
+
+  // the cap in balance units, w * QUANTUM cycles whatever the weight
+  logic signed [BALANCE_W-1:0] cap;
+  logic signed [BALANCE_W-1:0] cap_1;
+  logic signed [BALANCE_W-1:0] cap_2;
+  assign cap = BALANCE_W'(longint'(quantum) * WEIGHT_LCM);
+  always_ff @(posedge clk) begin
+    cap_1 <= cap;
+    cap_2 <= cap_1;
+  end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
-    logic signed [DEFICIT_W-1:0] cap;
-    logic signed [DEFICIT_W-1:0] cap_1;
-    logic signed [DEFICIT_W-1:0] cap_2;
-    logic signed [DEFICIT_W-1:0] current;
-    logic signed [DEFICIT_W-1:0] last;
+    logic signed [BALANCE_W-1:0] current;
+    logic signed [BALANCE_W-1:0] last;
 
-    assign cap = DEFICIT_W'(CREDIT_W'(weight[queue]) * CREDIT_W'(quantum));
-    assign current = deficit[queue];
-    always_ff @(posedge clk) begin
-      last  <= current;
-      cap_1 <= cap;
-      cap_2 <= cap_1;
-    end
+    assign current = balance[queue];
+    always_ff @(posedge clk) last <= current;
 
-    // a weight or quantum change reaches the bound two cycles later
+    // a quantum change reaches the bound two cycles later
     a_below_cap :
     assert property (@(posedge clk) disable iff (!rst_n) current <= cap_2);
     a_idle_capped_at_zero :
@@ -43,7 +53,41 @@ module dpq_sched_deficit_chk
     a_refill_adds :
     assert property (@(posedge clk) disable iff (!rst_n)
         refill && backlogged[queue] |=> current > last || current == cap_2);
+
+    c_refill_caps :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        refill && backlogged[queue] && current >= 0);
+    c_idle_capped :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        refill && !backlogged[queue] && current < 0 && longint'(current) + longint'(cap) > 0);
   end
+
+  // a charge lands exactly, scaled by the weight, four cycles later
+  logic [CHARGE_DELAY-1:0] charge_age;
+  logic [QUEUE_SEL_W-1:0] charged_queue;
+  longint charged_expect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_age <= '0;
+      charged_queue <= '0;
+      charged_expect <= 0;
+    end else begin
+      charge_age <= {charge_age[CHARGE_DELAY-2:0], charge};
+      if (charge) begin
+        charged_queue <= charge_queue;
+        charged_expect <= longint'(balance[charge_queue])
+            - longint'(charge_amount) * longint'(unit_share(
+            weight[charge_queue]
+        ));
+      end
+    end
+  end
+
+  a_charge_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      charge_age[CHARGE_DELAY-1] |-> longint'(balance[charged_queue])
+      == ((charged_expect < BALANCE_MIN) ? BALANCE_MIN : charged_expect));
 
   a_corrections_fit :
   assert property (@(posedge clk) disable iff (!rst_n) correct |-> pending < 2'd2);
@@ -52,10 +96,25 @@ module dpq_sched_deficit_chk
   a_quiet_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !refill && !charge);
 
+  c_correction_refunds :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      correct && correct_cycles < CYCLE_W'(correct_charge));
+  c_correction_charges :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      correct && correct_cycles > CYCLE_W'(correct_charge));
+  c_two_corrections :
+  cover property (@(posedge clk) disable iff (!rst_n) correct && pending == 2'd1);
+  c_charge_in_debt :
+  cover property (@(posedge clk) disable iff (!rst_n) charge && balance[charge_queue] < 0);
+
+  logic unused_chk;
+  assign unused_chk = ^correct_queue;
+
 endmodule
 
 bind dpq_sched_deficit dpq_sched_deficit_chk #(
-    .NUM_QUEUES(NUM_QUEUES)
+    .NUM_QUEUES (NUM_QUEUES),
+    .QUEUE_SEL_W(QUEUE_SEL_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -64,9 +123,14 @@ bind dpq_sched_deficit dpq_sched_deficit_chk #(
     .backlogged(backlogged),
     .refill(refill),
     .charge(charge_valid),
+    .charge_queue(charge_queue),
+    .charge_amount(charge_amount),
     .busy(busy),
     .correct(correct_valid),
+    .correct_queue(correct_queue),
+    .correct_charge(correct_charge),
+    .correct_cycles(correct_cycles),
     .pending(count_after_take),
-    .deficit(deficit_q)
+    .balance(balance_q)
 );
 `endif

@@ -8,6 +8,14 @@ package dpq_sched_pkg;
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
   localparam int unsigned FETCH_SLOTS = 4;
 
+  // balances are deficits per unit weight, in 1/840 cycle, 840 being the lcm of weights 1 to 8
+  localparam int unsigned WEIGHT_LCM = 840;
+  localparam int unsigned SHARE_W = 10;
+  localparam int unsigned BALANCE_W = 32;
+  localparam int unsigned ORDER_KEY_W = BALANCE_W + 1;
+  localparam int unsigned CREDIT_W = QUANTUM_W + SHARE_W;
+  localparam int unsigned CORRECT_CYCLES_W = 20;
+
   // descriptor fields kept from fetch to dispatch
   typedef struct packed {
     logic [OP_W-1:0]       opcode;
@@ -45,6 +53,20 @@ package dpq_sched_pkg;
       if (onehot[position]) index = index | QUEUE_W'(position);
     end
     return index;
+  endfunction
+
+  // balance units per engine cycle for each weight
+  function automatic logic [SHARE_W-1:0] unit_share(logic [WEIGHT_W-1:0] weight);
+    case (weight)
+      4'd1: return 10'd840;
+      4'd2: return 10'd420;
+      4'd3: return 10'd280;
+      4'd4: return 10'd210;
+      4'd5: return 10'd168;
+      4'd6: return 10'd140;
+      4'd7: return 10'd120;
+      default: return 10'd105;
+    endcase
   endfunction
 
   // idle-engine cycle estimates charged at dispatch

@@ -20,6 +20,7 @@ rtl/dpq_ram_1r1w.sv
 rtl/dpq_ram_1rw.sv
 rtl/dpq_regs.sv
 rtl/dpq_sched_deficit.sv
+rtl/dpq_sched_order.sv
 rtl/dpq_sched_fetch.sv
 rtl/dpq_sched.sv
 rtl/dpq_keystore.sv

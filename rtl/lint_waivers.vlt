@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dpq_cmd_if.sv" -match "*'done_ctx'*"
 // the scheduler takes the completion index as the halt index, which equals the failed record's index
 // the completion unit reports; the checkers compare the two
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dpq_cpl_if.sv" -match "*'halt_index'*"
+
+// the scheduler's order tree keeps its nodes in one array, each node reading two others
+split_var -module "dpq_sched_order" -var "node"

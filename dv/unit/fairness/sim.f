@@ -10,6 +10,7 @@ rtl/dpq_cpl_if.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/dpq_ram_1r1w.sv
 rtl/dpq_sched_deficit.sv
+rtl/dpq_sched_order.sv
 rtl/dpq_sched_deficit_chk.sv
 rtl/dpq_sched_fetch.sv
 rtl/dpq_sched.sv

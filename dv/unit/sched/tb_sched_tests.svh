@@ -512,6 +512,157 @@ task automatic test_cancel();
   report("cancel", errors_at_start);
 endtask
 
+// a grant cancelled by a one-cycle disable keeps the first-job pass and the queue's place: a
+// newcomer deep in debt still starts after at most one job of each other queue, counted from
+// its doorbell. The second round has rich queues and slow fetches, so other jobs start while
+// the newcomer's head is fetched.
+task automatic test_cancel_pass();
+  int errors_at_start = errors;
+  int worst = 0;
+  bit stop_feeding = 0;
+  for (int round = 0; round < 2; round++) begin
+    int newcomer = (round == 0 ? 3 : 12) % NUM_QUEUES;
+    int mark;
+    int per_queue[NUM_QUEUES];
+    stop_feeding = 0;
+    reset_all();
+    wait_init();
+    quantum = (round == 0) ? 16'(QUANTUM_RESET) : 16'hFFFF;
+    bind_slot(20, newcomer, 1'b1);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) enable[queue] = 1'b1;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      automatic int feeder = queue;
+      if (feeder == newcomer) continue;
+      fork
+        while (!stop_feeding) begin
+          int opcode = $urandom_range(1, 3);
+          int pset = $urandom_range(0, 2);
+          post(feeder, job_desc(feeder, opcode, pset), estimate(opcode, pset, 0));
+        end
+      join_none
+    end
+    // a job that runs far past its estimate leaves the newcomer deep in debt
+    post(newcomer, job_desc(newcomer, 1, 0), 40000);
+    wait_done(newcomer);
+    repeat (500) @(negedge clk);
+    if (round == 1) begin
+      mem_latency_min = 1500;
+      mem_latency_max = 2500;
+    end
+    key_delay_max = 300;
+    mark = started_log_queue.size();
+    post(newcomer, job_desc(newcomer, 1, 1, 1, 20), 4300);
+    while (!(key.req_valid && key.req_ready && int'(key.req_queue) == newcomer)) @(negedge clk);
+    repeat (5) @(negedge clk);
+    enable[newcomer] = 1'b0;
+    @(negedge clk);
+    refetch_ok[newcomer] = 1;
+    enable[newcomer] = 1'b1;
+    key_delay_max = 4;
+    while (handed[newcomer] < 2) @(negedge clk);
+    foreach (per_queue[i]) per_queue[i] = 0;
+    for (int entry = mark; entry < started_log_queue.size() - 1; entry++) begin
+      per_queue[started_log_queue[entry]]++;
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (queue != newcomer && per_queue[queue] > worst) worst = per_queue[queue];
+    end
+    stop_feeding = 1;
+    disable fork;
+    mem_latency_min = 20;
+    mem_latency_max = 60;
+    wait_done(newcomer);
+  end
+  checks++;
+  $display("cancel pass: worst %0d jobs of one other queue before the newcomer", worst);
+  if (worst > 1) fail("cancel pass: start bound broken after a cancelled grant");
+  report("cancel_pass", errors_at_start);
+endtask
+
+// occupy both contexts with long jobs of another queue
+task automatic fill_contexts(input int queue, input int run_cycles);
+  enable[queue] = 1'b1;
+  post(queue, job_desc(queue, 2, 1), run_cycles);
+  post(queue, job_desc(queue, 2, 1), run_cycles);
+  while (handed[queue] < 2) @(negedge clk);
+endtask
+
+// Q_HEAD names the next descriptor to dispatch, so a fetched descriptor that waits for a
+// context has not advanced it
+task automatic test_head_waiting();
+  int errors_at_start = errors;
+  int queue = 2 % NUM_QUEUES;
+  int other = 9 % NUM_QUEUES;
+  int fetched;
+  reset_all();
+  wait_init();
+  fill_contexts(other, 1500);
+  enable[queue] = 1'b1;
+  fetched = fetches_seen;
+  post(queue, job_desc(queue, 2, 0), 100);
+  post(queue, job_desc(queue, 2, 0), 100);
+  while (fetches_seen == fetched) @(negedge clk);
+  repeat (mem_latency_max + 40) @(negedge clk);
+  checks++;
+  if (handed[queue] != 0 || int'(qcfg.head[queue]) != 0)
+    fail($sformatf("head while waiting: %0d handed, Q_HEAD %0d", handed[queue], qcfg.head[queue]));
+  while (handed[queue] < 1) @(negedge clk);
+  @(negedge clk);
+  checks++;
+  if (int'(qcfg.head[queue]) != 1)
+    fail($sformatf("head after the first dispatch: Q_HEAD %0d", qcfg.head[queue]));
+  wait_done(queue);
+  wait_done(other);
+  report("head_waiting", errors_at_start);
+endtask
+
+// a doorbell written back to Q_HEAD after the head was fetched, or while its fetch is in
+// flight: the descriptor runs once and nothing past the doorbell is fetched
+task automatic test_doorbell_rewind();
+  int errors_at_start = errors;
+  int queue = 10 % NUM_QUEUES;
+  int other = 11 % NUM_QUEUES;
+  int fetched;
+  reset_all();
+  wait_init();
+  for (int round = 0; round < 2; round++) begin
+    int head_before;
+    if (round == 0) fill_contexts(other, 1200);
+    else begin
+      mem_latency_min = 300;
+      mem_latency_max = 320;
+    end
+    enable[queue] = 1'b1;
+    head_before = int'(qcfg.head[queue]);
+    fetched = fetches_seen;
+    post(queue, job_desc(queue, 2, 1), 150);
+    while (fetches_seen == fetched) @(negedge clk);
+    // round 0: fetched and waiting for a context, round 1: fetch in flight
+    if (round == 0) repeat (mem_latency_max + 40) @(negedge clk);
+    else repeat (20) @(negedge clk);
+    doorbell[queue] = IDX_W'(head_before);
+    fetched = fetches_seen;
+    repeat (2500) @(negedge clk);
+    checks++;
+    if (handed[queue] != round + 1 || records_written[queue] != round + 1)
+      fail($sformatf("doorbell rewind %0d: %0d handed, %0d records", round, handed[queue],
+                     records_written[queue]));
+    if (fetches_seen != fetched) fail($sformatf("doorbell rewind %0d: fetched again", round));
+    if (int'(qcfg.head[queue]) != head_before + 1)
+      fail($sformatf("doorbell rewind %0d: Q_HEAD %0d", round, qcfg.head[queue]));
+    // the producer catches up with the head again, and nothing more runs
+    doorbell[queue] = IDX_W'(producer[queue]);
+    repeat (300) @(negedge clk);
+    checks++;
+    if (handed[queue] != round + 1 || fetches_seen != fetched)
+      fail($sformatf("doorbell rewind %0d: ran again after the producer caught up", round));
+    wait_done(other);
+  end
+  mem_latency_min = 20;
+  mem_latency_max = 60;
+  report("doorbell_rewind", errors_at_start);
+endtask
+
 task automatic test_stale_fetch();
   int errors_at_start = errors;
   int queue = 12 % NUM_QUEUES;
@@ -874,6 +1025,9 @@ initial begin
   test_disable();
   test_stale_fetch();
   test_cancel();
+  test_cancel_pass();
+  test_head_waiting();
+  test_doorbell_rewind();
   test_fetch_halt();
   test_cpl_halt();
   test_random_mix();

@@ -1,0 +1,193 @@
+module dpq_sched_order
+  import dpq_pkg::*;
+  import dpq_sched_pkg::*;
+#(
+    parameter  int unsigned NUM_QUEUES  = 16,
+    localparam int unsigned QUEUE_SEL_W = $clog2(NUM_QUEUES),
+    localparam int unsigned LEVELS      = $clog2(NUM_QUEUES)
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
+    input  logic        [ NUM_QUEUES-1:0]               eligible,
+    input  logic        [ NUM_QUEUES-1:0]               pending,
+    input  logic        [ NUM_QUEUES-1:0]               pass,
+    input  logic        [ NUM_QUEUES-1:0]               in_debt,
+    input  logic signed [  BALANCE_W-1:0]               balance    [NUM_QUEUES],
+    input  logic        [QUEUE_SEL_W-1:0]               pointer,
+    input  logic                                        grant,
+    input  logic                                        head_load,
+    input  logic        [QUEUE_SEL_W-1:0]               head_queue,
+    input  logic        [   CHARGE_W-1:0]               head_charge,
+    output logic                                        changed,
+    output logic                                        found,
+    output logic        [QUEUE_SEL_W-1:0]               pick,
+    output logic                                        pick_ready,
+    output logic                                        pick_pass,
+    output logic                                        refill_due
+);
+
+  localparam int unsigned LEAVES = 1 << LEVELS;
+  localparam int unsigned HALF_W = CHARGE_W - 1 + SHARE_W;
+
+  // half of each head's estimate in balance units, taken when the head arrives
+  logic load_q;
+  logic [QUEUE_SEL_W-1:0] load_queue_q;
+  logic [CHARGE_W-2:0] load_half_q;
+  logic [SHARE_W-1:0] load_share_q;
+  logic [NUM_QUEUES-1:0][HALF_W-1:0] half_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+      load_queue_q <= '0;
+      load_half_q <= '0;
+      load_share_q <= '0;
+      half_q <= '0;
+    end else begin
+      load_q <= head_load;
+      if (head_load) begin
+        load_queue_q <= head_queue;
+        load_half_q  <= head_charge[CHARGE_W-1:1];
+        load_share_q <= unit_share(weight[head_queue]);
+      end
+      if (load_q) half_q[load_queue_q] <= HALF_W'(load_half_q) * HALF_W'(load_share_q);
+    end
+  end
+
+  // registered view of the queues
+  logic [NUM_QUEUES-1:0] eligible_q;
+  logic [NUM_QUEUES-1:0] pending_q;
+  logic [NUM_QUEUES-1:0] pass_q;
+  logic [NUM_QUEUES-1:0][ORDER_KEY_W-1:0] key_q;
+  logic [NUM_QUEUES-1:0][QUEUE_SEL_W-1:0] rank_q;
+  logic all_debt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_q <= '0;
+      pending_q <= '0;
+      pass_q <= '0;
+      key_q <= '0;
+      rank_q <= '0;
+      all_debt_q <= 1'b0;
+    end else begin
+      eligible_q <= eligible;
+      pending_q  <= pending;
+      pass_q     <= pass;
+      all_debt_q <= (eligible & ~in_debt) == '0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        logic signed [ORDER_KEY_W-1:0] key;
+        key = ORDER_KEY_W'(balance[queue]) - ORDER_KEY_W'(half_q[queue]);
+        // offset binary, so that the tree compares unsigned
+        key_q[queue] <= {~key[ORDER_KEY_W-1], key[ORDER_KEY_W-2:0]};
+        rank_q[queue] <= (QUEUE_SEL_W'(queue) > pointer)
+            ? QUEUE_SEL_W'(queue) - pointer - 1'b1
+            : QUEUE_SEL_W'(QUEUE_SEL_W'(queue) + QUEUE_SEL_W'(NUM_QUEUES) - pointer - 1'b1);
+      end
+    end
+  end
+
+  assign changed = head_load || load_q || eligible != eligible_q || pending != pending_q
+      || pass != pass_q;
+
+  // first-job passes, round robin after the pointer over every offered pass holder
+  logic [NUM_QUEUES-1:0] pass_offer;
+  logic pass_found_q;
+  logic [QUEUE_SEL_W-1:0] pass_pick_q;
+  logic [NUM_QUEUES-1:0] served_q;
+  logic use_pass;
+
+  assign pass_offer = (eligible_q | pending_q) & pass_q;
+
+  // queues granted while a pass holder waits; the last grant before is kept too, because the
+  // registered view can show a new pass holder a grant late
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else if (grant) begin
+      served_q <= (pass_offer != '0 ? served_q : '0) | (NUM_QUEUES'(1) << pick);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_found_q <= 1'b0;
+      pass_pick_q  <= '0;
+    end else begin
+      pass_found_q <= pass_offer != '0;
+      pass_pick_q <= QUEUE_SEL_W'(onehot_index(
+          first_after(MAX_QUEUES'(pass_offer), QUEUE_W'(pointer))
+      ));
+    end
+  end
+
+  // largest key among eligible queues, equal keys to the lowest rank; node 1 is the root and
+  // node n has children 2n and 2n+1, with a register after every second level and at the root
+  typedef struct packed {
+    logic                   valid;
+    logic [ORDER_KEY_W-1:0] key;
+    logic [QUEUE_SEL_W-1:0] rank;
+    logic [QUEUE_SEL_W-1:0] index;
+  } node_t;
+
+  function automatic int unsigned node_level(int unsigned node);
+    int unsigned level;
+    level = LEVELS;
+    for (int unsigned span = 2; span <= node; span = span * 2) level = level - 1;
+    return level;
+  endfunction
+
+  node_t node[1:2*LEAVES-1];
+
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    if (leaf < NUM_QUEUES) begin : g_queue
+      assign node[LEAVES+leaf] = '{
+              valid: eligible_q[leaf],
+              key: key_q[leaf],
+              rank: rank_q[leaf],
+              index: QUEUE_SEL_W'(leaf)
+          };
+    end else begin : g_pad
+      assign node[LEAVES+leaf] = '0;
+    end
+  end
+
+  for (genvar inner = 1; inner < LEAVES; inner++) begin : g_node
+    node_t left;
+    node_t right;
+    node_t winner;
+    assign left = node[2*inner];
+    assign right = node[2*inner+1];
+    assign winner = (left.valid && (!right.valid || left.key > right.key
+        || (left.key == right.key && left.rank < right.rank))) ? left : right;
+    if (inner == 1 || node_level(inner) % 2 == 0) begin : g_register
+      always_ff @(posedge clk) begin
+        if (!rst_n) node[inner] <= '0;
+        else node[inner] <= winner;
+      end
+    end else begin : g_wire
+      assign node[inner] = winner;
+    end
+  end
+
+  // the largest key, unless that queue was granted while a pass holder waits: the pass holder
+  // goes instead, and one still being fetched is waited for
+  logic tree_found;
+  logic [QUEUE_SEL_W-1:0] tree_pick;
+
+  assign tree_found = node[1].valid;
+  assign tree_pick = node[1].index;
+  assign use_pass = pass_found_q && (!tree_found || served_q[tree_pick]);
+
+  assign found = pass_found_q || tree_found;
+  assign pick = use_pass ? pass_pick_q : tree_pick;
+  assign pick_pass = use_pass;
+  assign pick_ready = eligible_q[pick];
+  assign refill_due = !use_pass && tree_found && all_debt_q;
+
+  // every estimate is even
+  logic unused_order;
+  assign unused_order = head_charge[0];
+
+endmodule
