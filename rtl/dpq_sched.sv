@@ -59,6 +59,7 @@ module dpq_sched
   logic [NUM_CTX-1:0] ctx_key_slot_q;
   logic [NUM_CTX-1:0][KEY_SLOT_W-1:0] ctx_slot_q;
   logic [NUM_CTX-1:0][CHARGE_W-1:0] ctx_charge_q;
+  logic [NUM_CTX-1:0][SHARE_W-1:0] ctx_share_q;
   logic [NUM_CTX-1:0][CYCLE_W-1:0] ctx_cycles_q;
 
   // record sources and output
@@ -168,6 +169,7 @@ module dpq_sched
       .weight(qcfg.weight),
       .quantum(qcfg.quantum),
       .backlogged(backlogged),
+      .restart(qcfg.restart & halted_q),
       .refill(refill_go),
       .charge_valid(charge_go),
       .charge_queue(cur_q),
@@ -176,6 +178,7 @@ module dpq_sched
       .correct_queue(ctx_queue_q[job.end_ctx]),
       .correct_charge(ctx_charge_q[job.end_ctx]),
       .correct_cycles(ctx_cycles_q[job.end_ctx]),
+      .correct_share(ctx_share_q[job.end_ctx]),
       .balance(balance),
       .in_debt(in_debt),
       .busy(deficit_busy),
@@ -427,6 +430,7 @@ module dpq_sched
       ctx_key_slot_q <= '0;
       ctx_slot_q <= '0;
       ctx_charge_q <= '0;
+      ctx_share_q <= '0;
       ctx_cycles_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -445,6 +449,7 @@ module dpq_sched
         ctx_key_slot_q[cur_ctx] <= cur_head.key_slot;
         ctx_slot_q[cur_ctx] <= cur_head.slot;
         ctx_charge_q[cur_ctx] <= cur_charge;
+        ctx_share_q[cur_ctx] <= unit_share(qcfg.weight[cur_q]);
         ctx_cycles_q[cur_ctx] <= '0;
       end
     end

@@ -271,8 +271,8 @@ module dpq_sched_chk
       rec
   ));
 
-  // grant order: the largest key, or a pass holder in place of a queue already granted while it
-  // waits; the arbiter sees the vectors one cycle late
+  // grant order: the largest key among queues not granted while a pass holder waits, else the
+  // pass holder; the arbiter sees the vectors one cycle late
   logic [NUM_QUEUES-1:0] pass_offered;
   assign pass_offered = pass & (eligible | pending);
 
@@ -280,6 +280,9 @@ module dpq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) grant && !pick_pass |-> $past(
       pass_offered
   ) == '0 || !order_served[pick]);
+  a_pass_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && pick_pass |-> (order_eligible & ~order_served) == '0);
   a_pass_pick :
   assert property (@(posedge clk) disable iff (!rst_n) grant && pick_pass |-> $past(
       pass_offered[pick]
@@ -287,13 +290,16 @@ module dpq_sched_chk
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
     a_largest_key :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant && !pick_pass && order_eligible[queue] |-> order_key[queue] <= order_key[pick]);
+        grant && !pick_pass && order_eligible[queue]
+        && ($past(
+        pass_offered
+    ) == '0 || !order_served[queue]) |-> order_key[queue] <= order_key[pick]);
   end
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> $past(eligible[pick]));
   a_refill_in_debt :
   assert property (@(posedge clk) disable iff (!rst_n) refill |-> $past(
-      (eligible & ~in_debt) == '0 && eligible != '0
+      eligible != '0 && (eligible & ~in_debt & ~(pass_offered != '0 ? order_served : '0)) == '0
   ));
 
   c_pass_over_key :

@@ -10,6 +10,7 @@ module dpq_sched_deficit
     input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
     input  logic        [  QUANTUM_W-1:0]               quantum,
     input  logic        [ NUM_QUEUES-1:0]               backlogged,
+    input  logic        [ NUM_QUEUES-1:0]               restart,
     input  logic                                        refill,
     input  logic                                        charge_valid,
     input  logic        [QUEUE_SEL_W-1:0]               charge_queue,
@@ -18,6 +19,7 @@ module dpq_sched_deficit
     input  logic        [QUEUE_SEL_W-1:0]               correct_queue,
     input  logic        [   CHARGE_W-1:0]               correct_charge,
     input  logic        [    CYCLE_W-1:0]               correct_cycles,
+    input  logic        [    SHARE_W-1:0]               correct_share,
     output logic signed [  BALANCE_W-1:0]               balance       [NUM_QUEUES],
     output logic        [ NUM_QUEUES-1:0]               in_debt,
     output logic                                        busy,
@@ -57,6 +59,8 @@ module dpq_sched_deficit
   logic [PENDING_W-1:0] pending_count_q;
   logic [PENDING-1:0][QUEUE_SEL_W-1:0] pending_queue_q;
   logic signed [DELTA_W-1:0] pending_delta_q[PENDING];
+  logic [PENDING-1:0][SHARE_W-1:0] pending_share_q;
+  logic signed [DELTA_W-1:0] kept_delta[PENDING];
   logic [CORRECT_CYCLES_W-1:0] cycles_clamped;
   logic signed [DELTA_W-1:0] delta_in;
   logic take_pending;
@@ -82,6 +86,11 @@ module dpq_sched_deficit
   logic signed [SUM_W-1:0] sum_credit;
 
   assign in_flight = select_valid_q || scale_valid_q || sum_valid_q;
+
+  // a restart zeroes the queue's corrections still waiting
+  for (genvar entry = 0; entry < PENDING; entry++) begin : g_kept
+    assign kept_delta[entry] = restart[pending_queue_q[entry]] ? '0 : pending_delta_q[entry];
+  end
   assign take_pending = pending_count_q != '0 && !in_flight && !charge_valid;
   assign count_after_take = pending_count_q - PENDING_W'(take_pending);
   assign sum_credit = SUM_W'(credit_q);
@@ -96,6 +105,7 @@ module dpq_sched_deficit
     if (!rst_n) begin
       pending_count_q <= '0;
       pending_queue_q <= '0;
+      pending_share_q <= '0;
       for (int entry = 0; entry < PENDING; entry++) pending_delta_q[entry] <= '0;
       select_valid_q <= 1'b0;
       select_queue_q <= '0;
@@ -108,19 +118,23 @@ module dpq_sched_deficit
       sum_queue_q <= '0;
       sum_q <= '0;
     end else begin
+      for (int entry = 0; entry < PENDING; entry++) pending_delta_q[entry] <= kept_delta[entry];
       if (take_pending) begin
         for (int entry = 0; entry < PENDING - 1; entry++) begin
           pending_queue_q[entry] <= pending_queue_q[entry+1];
-          pending_delta_q[entry] <= pending_delta_q[entry+1];
+          pending_delta_q[entry] <= kept_delta[entry+1];
+          pending_share_q[entry] <= pending_share_q[entry+1];
         end
       end
       if (correct_valid) begin
         pending_queue_q[PENDING_SEL_W'(count_after_take)] <= correct_queue;
         pending_delta_q[PENDING_SEL_W'(count_after_take)] <= delta_in;
+        pending_share_q[PENDING_SEL_W'(count_after_take)] <= correct_share;
       end
       pending_count_q <= count_after_take + PENDING_W'(correct_valid);
 
-      // a charge never meets an update in flight, because it waits for busy to fall
+      // a charge never meets an update in flight, because it waits for busy to fall; a
+      // correction is applied with the weight its job was charged with
       select_valid_q  <= charge_valid || take_pending;
       if (charge_valid) begin
         select_queue_q <= charge_queue;
@@ -128,15 +142,16 @@ module dpq_sched_deficit
         select_share_q <= unit_share(weight[charge_queue]);
       end else if (take_pending) begin
         select_queue_q <= pending_queue_q[0];
-        select_delta_q <= pending_delta_q[0];
-        select_share_q <= unit_share(weight[pending_queue_q[0]]);
+        select_delta_q <= kept_delta[0];
+        select_share_q <= pending_share_q[0];
       end
 
-      scale_valid_q <= select_valid_q;
+      // a restart drops the queue's updates in flight
+      scale_valid_q <= select_valid_q && !restart[select_queue_q];
       scale_queue_q <= select_queue_q;
       scale_product_q <= select_delta_q * $signed({1'b0, select_share_q});
 
-      sum_valid_q <= scale_valid_q;
+      sum_valid_q <= scale_valid_q && !restart[scale_queue_q];
       sum_queue_q <= scale_queue_q;
       sum_q <= SUM_W'(balance_q[scale_queue_q]) + SUM_W'(scale_product_q);
     end
@@ -155,7 +170,8 @@ module dpq_sched_deficit
         credit   = BALANCE_W'(credit_q);
         refilled = (current >= 0) ? credit : current + credit;
         if (!backlogged[queue] && refilled > 0) refilled = '0;
-        if (sum_valid_q && sum_queue_q == QUEUE_SEL_W'(queue)) balance_q[queue] <= sum_clamped;
+        if (restart[queue]) balance_q[queue] <= '0;
+        else if (sum_valid_q && sum_queue_q == QUEUE_SEL_W'(queue)) balance_q[queue] <= sum_clamped;
         else if (refill) balance_q[queue] <= refilled;
         else if (current > credit) balance_q[queue] <= credit;
       end

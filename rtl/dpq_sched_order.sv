@@ -61,7 +61,7 @@ module dpq_sched_order
   logic [NUM_QUEUES-1:0] pass_q;
   logic [NUM_QUEUES-1:0][ORDER_KEY_W-1:0] key_q;
   logic [NUM_QUEUES-1:0][QUEUE_SEL_W-1:0] rank_q;
-  logic all_debt_q;
+  logic [NUM_QUEUES-1:0] in_debt_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,12 +70,12 @@ module dpq_sched_order
       pass_q <= '0;
       key_q <= '0;
       rank_q <= '0;
-      all_debt_q <= 1'b0;
+      in_debt_q <= '0;
     end else begin
       eligible_q <= eligible;
       pending_q  <= pending;
       pass_q     <= pass;
-      all_debt_q <= (eligible & ~in_debt) == '0;
+      in_debt_q  <= in_debt;
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         logic signed [ORDER_KEY_W-1:0] key;
         key = ORDER_KEY_W'(balance[queue]) - ORDER_KEY_W'(half_q[queue]);
@@ -96,12 +96,13 @@ module dpq_sched_order
   logic pass_found_q;
   logic [QUEUE_SEL_W-1:0] pass_pick_q;
   logic [NUM_QUEUES-1:0] served_q;
+  logic [NUM_QUEUES-1:0] candidate;
   logic use_pass;
 
   assign pass_offer = (eligible_q | pending_q) & pass_q;
 
-  // queues granted while a pass holder waits; the last grant before is kept too, because the
-  // registered view can show a new pass holder a grant late
+  // queues granted while a pass holder waits, which compete again only after it; the last grant
+  // before is kept too, because the registered view can show a new pass holder a grant late
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       served_q <= '0;
@@ -109,6 +110,8 @@ module dpq_sched_order
       served_q <= (pass_offer != '0 ? served_q : '0) | (NUM_QUEUES'(1) << pick);
     end
   end
+
+  assign candidate = eligible_q & ~(pass_offer != '0 ? served_q : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +125,7 @@ module dpq_sched_order
     end
   end
 
-  // largest key among eligible queues, equal keys to the lowest rank; node 1 is the root and
+  // largest key among the candidates, equal keys to the lowest rank; node 1 is the root and
   // node n has children 2n and 2n+1, with a register after every second level and at the root
   typedef struct packed {
     logic                   valid;
@@ -143,7 +146,7 @@ module dpq_sched_order
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_QUEUES) begin : g_queue
       assign node[LEAVES+leaf] = '{
-              valid: eligible_q[leaf],
+              valid: candidate[leaf],
               key: key_q[leaf],
               rank: rank_q[leaf],
               index: QUEUE_SEL_W'(leaf)
@@ -171,20 +174,20 @@ module dpq_sched_order
     end
   end
 
-  // the largest key, unless that queue was granted while a pass holder waits: the pass holder
-  // goes instead, and one still being fetched is waited for
+  // the largest key, or the pass holder once every eligible queue was granted while it waits;
+  // a pass holder still being fetched is waited for
   logic tree_found;
   logic [QUEUE_SEL_W-1:0] tree_pick;
 
   assign tree_found = node[1].valid;
   assign tree_pick = node[1].index;
-  assign use_pass = pass_found_q && (!tree_found || served_q[tree_pick]);
+  assign use_pass = pass_found_q && !tree_found;
 
   assign found = pass_found_q || tree_found;
   assign pick = use_pass ? pass_pick_q : tree_pick;
   assign pick_pass = use_pass;
   assign pick_ready = eligible_q[pick];
-  assign refill_due = !use_pass && tree_found && all_debt_q;
+  assign refill_due = tree_found && (candidate & ~in_debt_q) == '0;
 
   // every estimate is even
   logic unused_order;
