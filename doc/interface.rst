@@ -206,11 +206,11 @@ Scheduling
 
 Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed deficit. The deficit is kept per unit of weight, as a balance B equal to the deficit in cycles times 840/w (840 is the least common multiple of 1 to 8), so balances of queues with different weights compare directly and every charge is exact. B is zero after reset and after a restart, is 32 bits wide and saturates at -2^31.
 
-- A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while the queue has two descriptors dispatched and not completed, while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
-- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below). K is the balance the queue will have half-way through its head job. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue granted, in queue-number order.
-- A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1. A refused descriptor is charged nothing.
-- When a context is free, no first-job pass is waiting, and every eligible queue is in debt (B below zero), every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
-- A queue that has no job in flight and an empty ring receives a first-job pass when it becomes backlogged. Queues that hold a pass come before all others: the grant goes to the first backlogged pass holder after the last queue granted whose head is not held back, and while that queue's head is still being fetched no other grant is made. The pass is used by the dispatch or refusal of the queue's head. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. An idle queue's first job is therefore never held back by the debt of its earlier jobs.
+- A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while ``(Q_HEAD - Q_CPL_INDEX) mod 2^(n+1)`` is 2 or more (two descriptors dispatched or refused and without a record), while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
+- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below, and zero for a descriptor that will be refused). K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue granted, in queue-number order.
+- A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end, with the w of the dispatch. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1. A refused descriptor is charged nothing.
+- When a context is free, at least one queue competes for the grant (below), and every competing queue is in debt (B below zero), every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every competing queue, so it never changes their order.
+- A queue receives a first-job pass when a descriptor is posted to its empty ring while it has no job in flight. The pass is kept until the queue's head is dispatched or refused, its ring is empty again, or it halts. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. While a backlogged queue with a pass and its head not held back is waiting, a queue that has been granted since the wait began (or was the last queue granted before it) does not compete for the grant. When no eligible queue is left to compete, the grant goes to the first waiting pass holder after the last queue granted, and while that queue's head is still being fetched no grant is made. A pass holder can also win the grant by its key.
 
 The estimates E are:
 
@@ -224,7 +224,7 @@ Decaps,    7,000   10,200  14,000
 key slot
 ========== ======= ======= ========
 
-A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, and a change of a weight applies from the next charge and the next head fetch of the queue. With any weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance.
+Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, and a change of a weight applies from the next charge and the next head fetch of the queue. With any weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance. A queue that posts one descriptor each time it is idle therefore gets a pass for every job, and its debt never holds it back.
 
 Fairness is measured on the records. Take the completed jobs of all queues in record-write order and, for every window of 1,000 consecutive records, the sum S_q of ``CYCLES`` over queue q's records in the window and S the sum over all queues. A queue's share is S_q / S and its weighted share is w_q divided by the sum of the weights of the queues that are backlogged throughout the window. The error of a queue in a window is the absolute difference of the two shares divided by the weighted share, and the requirement is an error of at most 5% for every queue and window.
 
