@@ -230,11 +230,12 @@ module dpq_sched
 
   // grant order
   logic grant_go;
+  logic consume_go;
   logic order_changed;
   logic order_found;
   logic [QUEUE_SEL_W-1:0] order_pick;
   logic order_ready;
-  logic order_pass;
+  logic order_rotation;
   logic order_refill;
 
   dpq_sched_order #(
@@ -249,7 +250,6 @@ module dpq_sched
       .in_debt(in_debt),
       .balance(balance),
       .pointer(pointer_q),
-      .grant(grant_go),
       .head_load(store_go),
       .head_queue(done_queue),
       .head_charge(charge_of(opcode_e'(4'(done_held.opcode)), done_held.pset, done_head.key_slot)),
@@ -257,7 +257,7 @@ module dpq_sched
       .found(order_found),
       .pick(order_pick),
       .pick_ready(order_ready),
-      .pick_pass(order_pass),
+      .rotation(order_rotation),
       .refill_due(order_refill)
   );
 
@@ -284,7 +284,6 @@ module dpq_sched
   logic commit_go;
   logic fail_go;
   logic cancel_go;
-  logic consume_go;
   logic key_answer;
   logic fail_taken;
 
@@ -615,6 +614,6 @@ module dpq_sched
 
   // the completion unit owns its restart; fetch status is only for the checker
   logic unused_sched;
-  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding, order_pass};
+  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding, order_rotation};
 
 endmodule

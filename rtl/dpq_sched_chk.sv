@@ -70,9 +70,7 @@ module dpq_sched_chk
     input logic    [ NUM_QUEUES-1:0]                  pending,
     input logic    [ NUM_QUEUES-1:0]                  in_debt,
     input logic    [QUEUE_SEL_W-1:0]                  pick,
-    input logic                                       pick_pass,
-    input logic    [ NUM_QUEUES-1:0]                  order_eligible,
-    input logic    [ NUM_QUEUES-1:0]                  order_served,
+    input logic                                       rotation,
     input logic    [ NUM_QUEUES-1:0][ORDER_KEY_W-1:0] order_key
 );
 
@@ -271,43 +269,56 @@ module dpq_sched_chk
       rec
   ));
 
-  // grant order: the largest key among queues not granted while a pass holder waits, else the
-  // pass holder; the arbiter sees the vectors one cycle late
-  logic [NUM_QUEUES-1:0] pass_offered;
+  // grant order: round robin after the pointer while a pass holder is offered, else the largest
+  // key; the arbiter sees the vectors one cycle late
+  logic [ NUM_QUEUES-1:0] pass_offered;
+  logic [ NUM_QUEUES-1:0] offered_last;
+  logic [ NUM_QUEUES-1:0] eligible_last;
+  logic [ NUM_QUEUES-1:0] in_debt_last;
+  logic [QUEUE_SEL_W-1:0] rotation_next;
+  logic [QUEUE_SEL_W-1:0] pointer_next;
+  always_ff @(posedge clk) begin
+    offered_last  <= pass_offered;
+    eligible_last <= eligible;
+    in_debt_last  <= in_debt;
+  end
   assign pass_offered = pass & (eligible | pending);
 
-  a_pass_first :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && !pick_pass |-> $past(
-      pass_offered
-  ) == '0 || !order_served[pick]);
-  a_pass_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant && pick_pass |-> (order_eligible & ~order_served) == '0);
-  a_pass_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && pick_pass |-> $past(
-      pass_offered[pick]
-  ));
+  always_comb begin
+    rotation_next = pointer;
+    for (int step = NUM_QUEUES; step >= 1; step--) begin
+      int unsigned queue;
+      queue = (int'(pointer) + step) % NUM_QUEUES;
+      if (eligible_last[queue] || offered_last[queue]) rotation_next = QUEUE_SEL_W'(queue);
+    end
+    pointer_next = pointer;
+    for (int step = NUM_QUEUES; step >= 1; step--) begin
+      int unsigned queue;
+      queue = (int'(pointer) + step) % NUM_QUEUES;
+      if (eligible_last[queue]) pointer_next = QUEUE_SEL_W'(queue);
+    end
+  end
+
+  a_rotation_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> rotation == (offered_last != '0));
+  a_rotation_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && rotation |-> pick == rotation_next);
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
     a_largest_key :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant && !pick_pass && order_eligible[queue]
-        && ($past(
-        pass_offered
-    ) == '0 || !order_served[queue]) |-> order_key[queue] <= order_key[pick]);
+        grant && !rotation && eligible_last[queue] |-> order_key[queue] <= order_key[pick]);
   end
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> $past(eligible[pick]));
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> eligible_last[pick]);
   a_refill_in_debt :
-  assert property (@(posedge clk) disable iff (!rst_n) refill |-> $past(
-      eligible != '0 && (eligible & ~in_debt & ~(pass_offered != '0 ? order_served : '0)) == '0
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill |-> !rotation && eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
 
-  c_pass_over_key :
+  c_rotation_grant :
   cover property (@(posedge clk) disable iff (!rst_n)
-      grant && pick_pass && (order_eligible & ~pass) != '0);
+      grant && rotation && (eligible_last & ~pass) != '0);
   c_key_over_pointer :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      grant && !pick_pass && (order_eligible & ~(NUM_QUEUES'(1) << pick)) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) grant && !rotation && pick != pointer_next);
   c_fence_wait :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_fence);
   c_refill :
@@ -385,9 +396,7 @@ bind dpq_sched dpq_sched_chk #(
     .pending(pending),
     .in_debt(in_debt),
     .pick(order_pick),
-    .pick_pass(order_pass),
-    .order_eligible(u_order.eligible_q),
-    .order_served(u_order.served_q),
+    .rotation(order_rotation),
     .order_key(u_order.key_q)
 );
 `endif

@@ -11,6 +11,7 @@ module dpq_sched_deficit_chk
     input logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
     input logic        [  QUANTUM_W-1:0]               quantum,
     input logic        [ NUM_QUEUES-1:0]               backlogged,
+    input logic        [ NUM_QUEUES-1:0]               restart,
     input logic                                        refill,
     input logic                                        charge,
     input logic        [QUEUE_SEL_W-1:0]               charge_queue,
@@ -50,6 +51,8 @@ module dpq_sched_deficit_chk
     a_idle_capped_at_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         refill && !backlogged[queue] |=> current <= 0);
+    a_restart_zeroes :
+    assert property (@(posedge clk) disable iff (!rst_n) restart[queue] |=> current == 0);
     a_refill_adds :
     assert property (@(posedge clk) disable iff (!rst_n)
         refill && backlogged[queue] |=> current > last || current == cap_2);
@@ -104,6 +107,8 @@ module dpq_sched_deficit_chk
       correct && correct_cycles > CYCLE_W'(correct_charge));
   c_two_corrections :
   cover property (@(posedge clk) disable iff (!rst_n) correct && pending == 2'd1);
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) restart != '0);
   c_charge_in_debt :
   cover property (@(posedge clk) disable iff (!rst_n) charge && balance[charge_queue] < 0);
 
@@ -121,6 +126,7 @@ bind dpq_sched_deficit dpq_sched_deficit_chk #(
     .weight(weight),
     .quantum(quantum),
     .backlogged(backlogged),
+    .restart(restart),
     .refill(refill),
     .charge(charge_valid),
     .charge_queue(charge_queue),

@@ -15,7 +15,6 @@ module dpq_sched_order
     input  logic        [ NUM_QUEUES-1:0]               in_debt,
     input  logic signed [  BALANCE_W-1:0]               balance    [NUM_QUEUES],
     input  logic        [QUEUE_SEL_W-1:0]               pointer,
-    input  logic                                        grant,
     input  logic                                        head_load,
     input  logic        [QUEUE_SEL_W-1:0]               head_queue,
     input  logic        [   CHARGE_W-1:0]               head_charge,
@@ -23,7 +22,7 @@ module dpq_sched_order
     output logic                                        found,
     output logic        [QUEUE_SEL_W-1:0]               pick,
     output logic                                        pick_ready,
-    output logic                                        pick_pass,
+    output logic                                        rotation,
     output logic                                        refill_due
 );
 
@@ -91,41 +90,33 @@ module dpq_sched_order
   assign changed = head_load || load_q || eligible != eligible_q || pending != pending_q
       || pass != pass_q;
 
-  // first-job passes, round robin after the pointer over every offered pass holder
+  // while a pass holder is offered, grants go round robin after the pointer over the eligible
+  // queues and the pass holders still being fetched, and a pick still being fetched is waited
+  // for. Every other queue then gets at most one turn before the pass holder.
   logic [NUM_QUEUES-1:0] pass_offer;
-  logic pass_found_q;
-  logic [QUEUE_SEL_W-1:0] pass_pick_q;
-  logic [NUM_QUEUES-1:0] served_q;
-  logic [NUM_QUEUES-1:0] candidate;
-  logic use_pass;
+  logic [NUM_QUEUES-1:0] rotation_offer;
+  logic rotation_q;
+  logic rotation_found_q;
+  logic [QUEUE_SEL_W-1:0] rotation_pick_q;
 
   assign pass_offer = (eligible_q | pending_q) & pass_q;
-
-  // queues granted while a pass holder waits, which compete again only after it; the last grant
-  // before is kept too, because the registered view can show a new pass holder a grant late
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      served_q <= '0;
-    end else if (grant) begin
-      served_q <= (pass_offer != '0 ? served_q : '0) | (NUM_QUEUES'(1) << pick);
-    end
-  end
-
-  assign candidate = eligible_q & ~(pass_offer != '0 ? served_q : '0);
+  assign rotation_offer = eligible_q | pass_offer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pass_found_q <= 1'b0;
-      pass_pick_q  <= '0;
+      rotation_q <= 1'b0;
+      rotation_found_q <= 1'b0;
+      rotation_pick_q <= '0;
     end else begin
-      pass_found_q <= pass_offer != '0;
-      pass_pick_q <= QUEUE_SEL_W'(onehot_index(
-          first_after(MAX_QUEUES'(pass_offer), QUEUE_W'(pointer))
+      rotation_q <= pass_offer != '0;
+      rotation_found_q <= rotation_offer != '0;
+      rotation_pick_q <= QUEUE_SEL_W'(onehot_index(
+          first_after(MAX_QUEUES'(rotation_offer), QUEUE_W'(pointer))
       ));
     end
   end
 
-  // largest key among the candidates, equal keys to the lowest rank; node 1 is the root and
+  // otherwise the largest key among the eligible queues, equal keys to the lowest rank; node 1 is the root and
   // node n has children 2n and 2n+1, with a register after every second level and at the root
   typedef struct packed {
     logic                   valid;
@@ -146,7 +137,7 @@ module dpq_sched_order
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_QUEUES) begin : g_queue
       assign node[LEAVES+leaf] = '{
-              valid: candidate[leaf],
+              valid: eligible_q[leaf],
               key: key_q[leaf],
               rank: rank_q[leaf],
               index: QUEUE_SEL_W'(leaf)
@@ -174,20 +165,17 @@ module dpq_sched_order
     end
   end
 
-  // the largest key, or the pass holder once every eligible queue was granted while it waits;
-  // a pass holder still being fetched is waited for
   logic tree_found;
   logic [QUEUE_SEL_W-1:0] tree_pick;
 
   assign tree_found = node[1].valid;
   assign tree_pick = node[1].index;
-  assign use_pass = pass_found_q && !tree_found;
 
-  assign found = pass_found_q || tree_found;
-  assign pick = use_pass ? pass_pick_q : tree_pick;
-  assign pick_pass = use_pass;
+  assign found = rotation_q ? rotation_found_q : tree_found;
+  assign pick = rotation_q ? rotation_pick_q : tree_pick;
+  assign rotation = rotation_q;
   assign pick_ready = eligible_q[pick];
-  assign refill_due = tree_found && (candidate & ~in_debt_q) == '0;
+  assign refill_due = !rotation_q && tree_found && (eligible_q & ~in_debt_q) == '0;
 
   // every estimate is even
   logic unused_order;

@@ -272,8 +272,7 @@ module fv_sched
       live[q] = dut.u_start_chk.waiting[q] && !dut.u_start_chk.turn[q]
           && dut.u_start_chk.backlogged[q];
       for (int other = 0; other < NUM_QUEUES; other++) begin
-        passed[q][other] = (!idle && dut.cur_q == QW'(q)) ||
-            behind(QW'(other), QW'(q), dut.pointer_q);
+        passed[q][other] = behind(QW'(other), QW'(q), dut.pointer_q);
       end
       held_here[q] = 3'(records[q]);
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -294,18 +293,23 @@ module fv_sched
             || (posted[dut.done_queue] && (idle || dut.cur_q != dut.done_queue)));
   end
 
+  // the key tree is a cut point too: when the scheduler decides, the queue it names is eligible,
+  // whatever the balances
+  always_comb begin
+    assume (!dut.decide || !dut.u_order.tree_found || dut.u_order.eligible_q[dut.u_order.tree_pick]);
+  end
+
   always_comb begin
     if (rst_n && !first) begin
       // dispatch state
       assert (dut.halting_q == '0 && dut.halted_q == '0);
-      assert (idle || (dut.cur_q == dut.pointer_q));
       assert (dut.fail_rec_valid_q == (dut.state_q == STATE_RECORD));
       assert (!dut.fail_rec_valid_q || (dut.fail_rec_q.queue == QUEUE_W'(dut.cur_q)));
       assert (!resolving || (!dut.ctx_busy_q[dut.cur_ctx] && !dut.end_rec_valid_q[dut.cur_ctx]));
       assert (!resolving || posted[dut.cur_q]);
       assert (!resolving || (ahead[dut.cur_q] < IDX_W'(2)));
       assert ((dut.held_valid_q & ~posted) == '0);
-      assert (dut.u_start_chk.backlogged_q == dut.backlogged_prev_q);
+      assert ((dut.u_start_chk.quiet_q & dut.posted_prev_q) == '0);
       assert ((dut.u_start_chk.quiet_q & ~dut.quiet_prev_q) == '0);
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         assert (!dut.ctx_busy_q[ctx] || !dut.end_rec_valid_q[ctx]);
@@ -325,7 +329,8 @@ module fv_sched
       end
 
       // a waiting queue: the pointer has passed every queue served since, a grant being
-      // resolved is not counted yet, and the queue is offered with its pass
+      // resolved lies between the pointer and the queue unless nothing was served yet, and the
+      // queue is offered with its pass, which puts the grants in rotation
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (live[q]) begin
           assert (ahead[q] == '0);
@@ -335,10 +340,16 @@ module fv_sched
             assert (!dut.u_start_chk.jobs_seen[q][other] || dut.u_start_chk.turns_seen[q][other]);
           end
           if (resolving && dut.cur_q == QW'(q)) assert (dut.held_valid_q[q]);
-          if (resolving && dut.cur_q != QW'(q)) assert (!dut.u_start_chk.turns_seen[q][dut.cur_q]);
+          if (resolving && dut.cur_q != QW'(q)) begin
+            assert (!dut.u_start_chk.turns_seen[q][dut.cur_q]);
+            assert (!behind(dut.cur_q, QW'(q), dut.pointer_q)
+                    || dut.u_start_chk.turns_seen[q] == '0);
+          end
           if (idle || dut.cur_q != QW'(q)) begin
             assert (wait_age[q] == '0 || dut.pass_q[q]);
-            assert (wait_age[q] < 2'd2 || dut.eligible_q[q] || dut.pending_q[q]);
+            assert (wait_age[q] < 2'd2 || dut.u_order.eligible_q[q] || dut.u_order.pending_q[q]);
+            assert (wait_age[q] < 2'd2 || dut.u_order.pass_q[q]);
+            assert (wait_age[q] < 2'd3 || dut.u_order.rotation_q);
           end
         end
       end
