@@ -113,3 +113,63 @@ Second review
      - medium
      - The specification requires ``rst_n`` to reset the attached AXI path and drop the engine's transactions in progress. The engine cannot tell stale responses apart, so no logic is added.
      - ``top.reset_mid_traffic`` (memory model reset with the engine, then a job that completes)
+
+Review of the grant order
+-------------------------
+
+The scheduling rules were reviewed again when the grant order by balance per unit weight replaced the round robin over queues with credit. The reviewer had the requirements and the changed section of the specification, in which pass holders then came before every other queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - Pass holders came before all other queues, so three weight-1 tenants that each post one job after every record took every free context and a backlogged weight-8 queue was never granted. One such tenant among 15 backlogged queues held a context about 70% of the time.
+     - high
+     - While a pass holder waits, grants go in rotation over the eligible queues and the waiting pass holders, so each other queue gets at most one turn before it. A pass only for queues without debt, as proposed, was not taken, because the start bound holds whatever the queue's debt. A tenant that posts one job each time it is idle still gets more than its share (a known issue).
+     - ``unit.fairness`` (paced weight-1 queue: 6.6% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
+   * - 19
+     - Refused descriptors seemed not to count toward the hold of two descriptors in flight, so records could pile up behind one long job beyond the two entries of the completion unit.
+     - high
+     - The design already held the head while ``Q_HEAD`` was two or more ahead of ``Q_CPL_INDEX``, which counts refused descriptors. The specification now states the hold that way, and a descriptor that will be refused has an estimate of zero in its key.
+     - ``unit.sched`` (``two_limit`` with refused descriptors among slow record writes, and the checker's ``a_two_in_flight``)
+   * - 20
+     - A pass that was never used, because its queue halted or was disabled with the head unfetched, stopped every refill, so balances fell until they saturated and the weights stopped acting.
+     - medium
+     - A pass holder counts as waiting only while it is backlogged and its head is not held back, and a halt clears the pass.
+     - ``unit.sched`` (``fetch_halt``, ``disable``, with the checker's ``a_refill_in_debt``)
+   * - 21
+     - A pass holder whose head fetch is slow froze every grant for the whole fetch.
+     - medium
+     - Rotation waits only when its next pick is a pass holder still being fetched, and a queue without a pass whose head is being fetched is skipped. Waiting for the pass holder in turn is what the start bound asks for, so a context can still idle for the rest of its fetch.
+     - ``unit.sched`` (``cancel_pass``, second round, with fetches of 1,500 to 2,500 cycles)
+   * - 22
+     - A key of 32 bits wraps at the lowest balance and then wins every grant.
+     - medium
+     - Keys are 33 bits and compared exactly.
+     - No test reaches the lowest balance. Lint of 4 and 32 queues (``make lint``) checks the widths.
+   * - 23
+     - A ``P_QUANTUM`` of zero makes every refill add nothing, so the scheduler refills forever.
+     - medium
+     - None needed: the register map already limits ``P_QUANTUM`` to 1 to 65,535 and the register file refuses zero.
+     - ``unit.regs`` (``quantum zero``)
+   * - 24
+     - Head descriptors of every queue must be on chip for the key order, and a shared head buffer would deadlock with a pass holder waiting for space.
+     - medium
+     - Each queue's head is kept from its fetch to its dispatch, its key fields in flops and the rest in a RAM of one entry per queue, and the fetch never waits for a grant. The specification now says so.
+     - ``unit.sched`` (``random_mix`` and ``start_bound`` with every queue backlogged)
+   * - 25
+     - "Every eligible queue is in debt" held for no eligible queue at all, so refills ran while nothing could be granted and wiped out the debt of an overrun.
+     - low
+     - A refill needs at least one eligible queue.
+     - ``unit.sched`` (checker assertion ``a_refill_in_debt``)
+   * - 26
+     - A correction was scaled by the weight at the job's end, so a weight change while the job ran charged the wrong amount, and a restart before an aborted job's end would have refunded it into the zeroed balance.
+     - low
+     - The scheduler keeps the scale of each job's charge and corrects with it. A restart zeroes the balance and drops the queue's corrections still waiting. The register file accepts a restart only when the queue is halted and not busy, so a job of the queue cannot still be running.
+     - ``unit.sched`` (``fetch_halt`` and ``cpl_halt`` restarts, with the deficit checker's ``a_restart_zeroes``). No test changes a weight while a job runs.

@@ -133,13 +133,13 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s and each scratchpad proof about 12 minutes, most of it in the induction step.
+On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s (36 s when it was run alone after the key order was added) and each scratchpad proof about 12 minutes, most of it in the induction step.
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed.
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
-The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters and the held-descriptor RAM are cut points, so the bound holds for any deficits and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, although the specification lets a doorbell write move the producer index back to ``Q_HEAD``. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
+The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The proof assumes that the key tree names an eligible queue whenever the scheduler decides, which the scheduler checker's assertions ``a_grant_eligible`` and ``a_largest_key`` check in simulation. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
 
 The scratchpad proofs make the RAM macros cut points. One partition is given a secret value, a nonzero constant that no writer puts into the other partition, and a macro of the other partition may return any value but that one. The proofs show that no write into the other partition's banks carries the secret, so the assumption holds for the real macros from reset, given that their power-up contents do not hold the secret either. Between a request and its response, every lane is held in one place at most (its bank's read queue, a return register or the response buffer) and carries its request's partition, and the proof keeps this as an invariant. The clients keep the rules of the stream port (the lanes of one request in distinct banks, slots below 24), and the polynomial unit uses rows within the banks. Reset, scrubs and locks are unconstrained. The checker ``dpq_spad_iso_chk`` states the same isolation for simulation by the route of each lane, where every granted stream read or write serves a request that names the bank's partition and every returned lane was read from its request's partition or is zero. It is not part of the proof.
 

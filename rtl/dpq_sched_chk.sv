@@ -289,7 +289,9 @@ module dpq_sched_chk
     for (int step = NUM_QUEUES; step >= 1; step--) begin
       int unsigned queue;
       queue = (int'(pointer) + step) % NUM_QUEUES;
-      if (eligible_last[queue] || offered_last[queue]) rotation_next = QUEUE_SEL_W'(queue);
+      if ((eligible_last[queue] && !in_debt_last[queue]) || offered_last[queue]) begin
+        rotation_next = QUEUE_SEL_W'(queue);
+      end
     end
     pointer_next = pointer;
     for (int step = NUM_QUEUES; step >= 1; step--) begin

@@ -91,7 +91,7 @@ module dpq_sched_order
       || pass != pass_q;
 
   // while a pass holder is offered, grants go round robin after the pointer over the eligible
-  // queues and the pass holders still being fetched, and a pick still being fetched is waited
+  // queues out of debt and the pass holders, and a pass holder still being fetched is waited
   // for. Every other queue then gets at most one turn before the pass holder.
   logic [NUM_QUEUES-1:0] pass_offer;
   logic [NUM_QUEUES-1:0] rotation_offer;
@@ -100,7 +100,7 @@ module dpq_sched_order
   logic [QUEUE_SEL_W-1:0] rotation_pick_q;
 
   assign pass_offer = (eligible_q | pending_q) & pass_q;
-  assign rotation_offer = eligible_q | pass_offer;
+  assign rotation_offer = (eligible_q & ~in_debt_q) | pass_offer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
