@@ -131,8 +131,8 @@ The scheduling rules were reviewed again when the grant order by balance per uni
    * - 18
      - Pass holders came before all other queues, so three weight-1 tenants that each post one job after every record took every free context and a backlogged weight-8 queue was never granted. One such tenant among 15 backlogged queues held a context about 70% of the time.
      - high
-     - While a pass holder waits, grants go in rotation over the eligible queues and the waiting pass holders, so each other queue gets at most one turn before it. A pass only for queues without debt, as proposed, was not taken, because the start bound holds whatever the queue's debt. A tenant that posts one job each time it is idle still gets more than its share (a known issue).
-     - ``unit.fairness`` (paced weight-1 queue: 6.6% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
+     - While a pass holder waits, grants go in rotation over the waiting pass holders and the eligible queues out of debt, so each other queue gets at most one turn before it, and refills go on, so a backlogged queue in debt regains its turn. A pass only for queues without debt, as proposed, was not taken, because the start bound holds whatever the queue's debt. A tenant that posts one job each time it is idle still gets far more than its share (a known issue).
+     - ``unit.fairness`` (paced weight-1 queue: 14.7% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
    * - 19
      - Refused descriptors seemed not to count toward the hold of two descriptors in flight, so records could pile up behind one long job beyond the two entries of the completion unit.
      - high
@@ -141,7 +141,7 @@ The scheduling rules were reviewed again when the grant order by balance per uni
    * - 20
      - A pass that was never used, because its queue halted or was disabled with the head unfetched, stopped every refill, so balances fell until they saturated and the weights stopped acting.
      - medium
-     - A pass holder counts as waiting only while it is backlogged and its head is not held back, and a halt clears the pass.
+     - Pass holders no longer stop refills. A pass holder counts as waiting only while it is backlogged and its head is not held back, and a halt clears the pass.
      - ``unit.sched`` (``fetch_halt``, ``disable``, with the checker's ``a_refill_in_debt``)
    * - 21
      - A pass holder whose head fetch is slow froze every grant for the whole fetch.

@@ -314,7 +314,7 @@ module dpq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> eligible_last[pick]);
   a_refill_in_debt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refill |-> !rotation && eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
+      refill |-> eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
 
   c_rotation_grant :
   cover property (@(posedge clk) disable iff (!rst_n)

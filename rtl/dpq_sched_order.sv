@@ -175,7 +175,7 @@ module dpq_sched_order
   assign pick = rotation_q ? rotation_pick_q : tree_pick;
   assign rotation = rotation_q;
   assign pick_ready = eligible_q[pick];
-  assign refill_due = !rotation_q && tree_found && (eligible_q & ~in_debt_q) == '0;
+  assign refill_due = tree_found && (eligible_q & ~in_debt_q) == '0;
 
   // every estimate is even
   logic unused_order;
