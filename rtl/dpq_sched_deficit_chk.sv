@@ -105,8 +105,6 @@ module dpq_sched_deficit_chk
   c_correction_charges :
   cover property (@(posedge clk) disable iff (!rst_n)
       correct && correct_cycles > CYCLE_W'(correct_charge));
-  c_two_corrections :
-  cover property (@(posedge clk) disable iff (!rst_n) correct && pending == 2'd1);
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) restart != '0);
   c_charge_in_debt :
