@@ -17,7 +17,7 @@ module dpq_sched
 );
 
   localparam int unsigned QUEUE_SEL_W = $clog2(NUM_QUEUES);
-  localparam int unsigned ORDER_LATENCY = 1 + ($clog2(NUM_QUEUES) + 1) / 2;
+  localparam int unsigned ORDER_LATENCY = 1 + $clog2(NUM_QUEUES);
   localparam int unsigned SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(ORDER_LATENCY);
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;

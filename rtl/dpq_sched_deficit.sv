@@ -78,6 +78,7 @@ module dpq_sched_deficit
   logic scale_valid_q;
   logic [QUEUE_SEL_W-1:0] scale_queue_q;
   logic signed [PRODUCT_W-1:0] scale_product_q;
+  logic signed [BALANCE_W-1:0] scale_balance_q;
   logic sum_valid_q;
   logic [QUEUE_SEL_W-1:0] sum_queue_q;
   logic signed [SUM_W-1:0] sum_q;
@@ -114,6 +115,7 @@ module dpq_sched_deficit
       scale_valid_q <= 1'b0;
       scale_queue_q <= '0;
       scale_product_q <= '0;
+      scale_balance_q <= '0;
       sum_valid_q <= 1'b0;
       sum_queue_q <= '0;
       sum_q <= '0;
@@ -150,10 +152,11 @@ module dpq_sched_deficit
       scale_valid_q <= select_valid_q && !restart[select_queue_q];
       scale_queue_q <= select_queue_q;
       scale_product_q <= select_delta_q * $signed({1'b0, select_share_q});
+      scale_balance_q <= balance_q[select_queue_q];
 
       sum_valid_q <= scale_valid_q && !restart[scale_queue_q];
       sum_queue_q <= scale_queue_q;
-      sum_q <= SUM_W'(balance_q[scale_queue_q]) + SUM_W'(scale_product_q);
+      sum_q <= SUM_W'(scale_balance_q) + SUM_W'(scale_product_q);
     end
   end
 

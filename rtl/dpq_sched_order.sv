@@ -116,21 +116,14 @@ module dpq_sched_order
     end
   end
 
-  // otherwise the largest key among the eligible queues, equal keys to the lowest rank; node 1 is the root and
-  // node n has children 2n and 2n+1, with a register after every second level and at the root
+  // otherwise the largest key among the eligible queues, equal keys to the lowest rank. Node 1
+  // is the root, node n has children 2n and 2n+1, and every level is registered.
   typedef struct packed {
     logic                   valid;
     logic [ORDER_KEY_W-1:0] key;
     logic [QUEUE_SEL_W-1:0] rank;
     logic [QUEUE_SEL_W-1:0] index;
   } node_t;
-
-  function automatic int unsigned node_level(int unsigned node);
-    int unsigned level;
-    level = LEVELS;
-    for (int unsigned span = 2; span <= node; span = span * 2) level = level - 1;
-    return level;
-  endfunction
 
   node_t node[1:2*LEAVES-1];
 
@@ -155,13 +148,9 @@ module dpq_sched_order
     assign right = node[2*inner+1];
     assign winner = (left.valid && (!right.valid || left.key > right.key
         || (left.key == right.key && left.rank < right.rank))) ? left : right;
-    if (inner == 1 || node_level(inner) % 2 == 0) begin : g_register
-      always_ff @(posedge clk) begin
-        if (!rst_n) node[inner] <= '0;
-        else node[inner] <= winner;
-      end
-    end else begin : g_wire
-      assign node[inner] = winner;
+    always_ff @(posedge clk) begin
+      if (!rst_n) node[inner] <= '0;
+      else node[inner] <= winner;
     end
   end
 
