@@ -835,10 +835,9 @@ task automatic test_start_bound();
 endtask
 
 // weights 1 to 8: service follows the weights. Service is counted at dispatch as the job's
-// measured length. Every refill credits each queue weight * QUANTUM and a queue's deficit
-// stays between -M and weight * QUANTUM, M being the largest charge or job length, so over
-// any interval with every queue backlogged |S_i / w_i - S_j / w_j| is at most
-// (M + w_i * Q) / w_i + (M + w_j * Q) / w_j.
+// measured length. Over any interval with every queue backlogged, |S_i / w_i - S_j / w_j| must
+// stay within (M + w_i * Q) / w_i + (M + w_j * Q) / w_j, M being the largest charge or job
+// length, which is what plain deficit round-robin with deficits between -M and w * Q keeps.
 real served[NUM_QUEUES];
 bit serving = 0;
 always @(posedge clk) begin
