@@ -296,7 +296,8 @@ module fv_sched
   // the key tree is a cut point too: when the scheduler decides, the queue it names is eligible,
   // whatever the balances
   always_comb begin
-    assume (!dut.decide || !dut.u_order.tree_found || dut.u_order.eligible_q[dut.u_order.tree_pick]);
+    assume (!dut.decide || !dut.u_order.tree_found
+            || dut.u_order.eligible_q[dut.u_order.tree_pick]);
   end
 
   always_comb begin
