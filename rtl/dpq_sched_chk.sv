@@ -1,6 +1,7 @@
 `ifndef SYNTHESIS
 module dpq_sched_chk
   import dpq_pkg::*;
+  import dpq_sched_pkg::*;
 #(
     parameter int unsigned NUM_QUEUES  = 16,
     parameter int unsigned QUEUE_SEL_W = 4
@@ -63,7 +64,14 @@ module dpq_sched_chk
     input rec_t                                       rec,
     input logic    [ NUM_QUEUES-1:0]                  cpl_pending,
     input logic                                       charge,
-    input logic    [           13:0]                  charge_amount
+    input logic    [           13:0]                  charge_amount,
+    input logic    [ NUM_QUEUES-1:0]                  pass,
+    input logic    [ NUM_QUEUES-1:0]                  eligible,
+    input logic    [ NUM_QUEUES-1:0]                  pending,
+    input logic    [ NUM_QUEUES-1:0]                  in_debt,
+    input logic    [QUEUE_SEL_W-1:0]                  pick,
+    input logic                                       rotation,
+    input logic    [ NUM_QUEUES-1:0][ORDER_KEY_W-1:0] order_key
 );
 
   localparam int unsigned DESC_SHIFT = 6;
@@ -261,6 +269,58 @@ module dpq_sched_chk
       rec
   ));
 
+  // grant order: round robin after the pointer while a pass holder is offered, else the largest
+  // key; the arbiter sees the vectors one cycle late
+  logic [ NUM_QUEUES-1:0] pass_offered;
+  logic [ NUM_QUEUES-1:0] offered_last;
+  logic [ NUM_QUEUES-1:0] eligible_last;
+  logic [ NUM_QUEUES-1:0] in_debt_last;
+  logic [QUEUE_SEL_W-1:0] rotation_next;
+  logic [QUEUE_SEL_W-1:0] pointer_next;
+  always_ff @(posedge clk) begin
+    offered_last  <= pass_offered;
+    eligible_last <= eligible;
+    in_debt_last  <= in_debt;
+  end
+  assign pass_offered = pass & (eligible | pending);
+
+  always_comb begin
+    rotation_next = pointer;
+    for (int step = NUM_QUEUES; step >= 1; step--) begin
+      int unsigned queue;
+      queue = (int'(pointer) + step) % NUM_QUEUES;
+      if ((eligible_last[queue] && !in_debt_last[queue]) || offered_last[queue]) begin
+        rotation_next = QUEUE_SEL_W'(queue);
+      end
+    end
+    pointer_next = pointer;
+    for (int step = NUM_QUEUES; step >= 1; step--) begin
+      int unsigned queue;
+      queue = (int'(pointer) + step) % NUM_QUEUES;
+      if (eligible_last[queue]) pointer_next = QUEUE_SEL_W'(queue);
+    end
+  end
+
+  a_rotation_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> rotation == (offered_last != '0));
+  a_rotation_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && rotation |-> pick == rotation_next);
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
+    a_largest_key :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant && !rotation && eligible_last[queue] |-> order_key[queue] <= order_key[pick]);
+  end
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> eligible_last[pick]);
+  a_refill_in_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill |-> eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
+
+  c_rotation_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant && rotation && (eligible_last & ~pass) != '0);
+  c_key_over_pointer :
+  cover property (@(posedge clk) disable iff (!rst_n) grant && !rotation && pick != pointer_next);
   c_fence_wait :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_fence);
   c_refill :
@@ -332,6 +392,13 @@ bind dpq_sched dpq_sched_chk #(
     .rec(cpl.rec),
     .cpl_pending(cpl.pending),
     .charge(charge_go),
-    .charge_amount(cur_charge)
+    .charge_amount(cur_charge),
+    .pass(pass_q),
+    .eligible(eligible),
+    .pending(pending),
+    .in_debt(in_debt),
+    .pick(order_pick),
+    .rotation(order_rotation),
+    .order_key(u_order.key_q)
 );
 `endif
