@@ -79,11 +79,11 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | ML-KEM-768 Decaps latency, key in memory | 7,712 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
 | ML-KEM-768 Decaps latency, key in a slot | 10,502 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,047 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
-| sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,073 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,076 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,552 cells, 36 macros, 43 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 13 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
-| fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 14.45% (weight 1), 8.40% (2), 5.25% (3), 4.19% to 2.37% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
+| fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 15.01% (weight 1), 5.70% (2), 4.24% (3), 3.78% to 1.82% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
 | Decaps cycle count, valid against tampered ciphertext | equal at ML-KEM-768 (key in memory and in a slot) and ML-KEM-1024 (key in a slot), measured at the sequencer | equal | `make test` (`unit.seq`) |
 | Decaps cycle count at the ports, valid against tampered ciphertexts and other secret inputs | equal at all three parameter sets, key in memory and in a slot (table below) | equal | `make test` (`top.ct_decaps`, `top.ct_decaps_slot`) |
