@@ -47,6 +47,7 @@ module tb_drbg
         if (!valid) wait_cycles = gap(1'b1);
       end
       if (valid && ready) begin
+        trace($sformatf("DRBG %016h", data));
         void'(drbg_words.pop_front());
         drbg_taken++;
         wait_cycles = gap(1'b0);

@@ -31,6 +31,7 @@ package tb_pkg;
     longint unsigned hi;
     int unsigned     resp;
     int unsigned     rw;
+    int unsigned     remaining;
   } fault_t;
 
   typedef struct {
@@ -102,6 +103,10 @@ package tb_pkg;
   longint unsigned fetch_cycle[MAX_QUEUES][int unsigned];
   longint unsigned record_b_cycle[MAX_QUEUES][int unsigned];
   longint unsigned record_fetch_cycle[MAX_QUEUES][int unsigned];
+
+  // trace of the ports for a checker that runs after the test, and records written with OKAY
+  int trace_fd;
+  int unsigned records_ok[MAX_QUEUES];
 
   // reads of the job contexts, and the cycle a script marked
   read_t job_reads[$];
@@ -194,13 +199,22 @@ package tb_pkg;
     memory[addr&ADDR_MASK] = value;
   endfunction
 
+  // a fault with a remaining count answers that many bursts and is then gone; zero is for ever
   function automatic int unsigned fault_resp(longint unsigned addr, longint unsigned len,
                                              int unsigned rw);
     foreach (faults[i]) begin
-      if ((faults[i].rw & rw) != 0 && addr < faults[i].hi && addr + len > faults[i].lo)
-        return faults[i].resp;
+      if ((faults[i].rw & rw) != 0 && addr < faults[i].hi && addr + len > faults[i].lo) begin
+        int unsigned resp = faults[i].resp;
+        if (faults[i].remaining == 1) faults.delete(i);
+        else if (faults[i].remaining > 1) faults[i].remaining--;
+        return resp;
+      end
     end
     return 0;
+  endfunction
+
+  function automatic void trace(string text);
+    if (trace_fd != 0) $fdisplay(trace_fd, "%0d %s", cycle, text);
   endfunction
 
   function automatic int unsigned extra_delay(longint unsigned addr);
@@ -284,6 +298,7 @@ package tb_pkg;
       expected[q].delete();
       records_seen[q]   = 0;
       records_failed[q] = 0;
+      records_ok[q] = 0;
       fetch_cycle[q].delete();
       record_b_cycle[q].delete();
       record_fetch_cycle[q].delete();
@@ -320,6 +335,13 @@ package tb_pkg;
     int unsigned index;
     int unsigned status;
     int unsigned phase;
+    if (trace_fd != 0) begin
+      string bytes = "";
+      foreach (data[i]) bytes = {bytes, $sformatf("%02h", data[i])};
+      trace($sformatf("B %0d %0d %0d %010h %0d %s", aw_cycle, id, queue, addr, resp, bytes));
+      if (id == 3 && resp == 0 && queue < MAX_QUEUES) records_ok[queue]++;
+      return;
+    end
     if (id != 3) return;
     if (queue >= MAX_QUEUES || !rings[queue].valid) begin
       fail($sformatf("record write at %010h for queue %0d, which has no ring", addr, queue));

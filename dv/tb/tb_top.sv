@@ -1118,6 +1118,85 @@ module tb_top
       "clear": begin
         clear_state();
       end
+      "trace": begin
+        // trace FILE: log the ports for a checker that runs after the test, and leave records
+        // unchecked here
+        expect_words(words, 2);
+        trace_fd = $fopen(case_file(words[1]), "w");
+        if (trace_fd == 0) fail({"cannot open ", case_file(words[1])});
+      end
+      "fault_once": begin
+        fault_t entry;
+        expect_words(words, 5);
+        entry.lo = hex(words[1]);
+        entry.hi = hex(words[2]);
+        entry.resp = dec(words[3]);
+        entry.rw = dec(words[4]);
+        entry.remaining = 1;
+        faults.push_back(entry);
+      end
+      "peek": begin
+        // peek PAGE INDEX NAME ARG PROT: a read that only the trace checker judges
+        expect_words(words, 6);
+        lite_access(1'b0, reg_address(words[1], dec(words[2]), words[3], hex(words[4])), '0,
+                    prot_value(words[5]), '0, '0, 0, 1'b0, 0, $sformatf(
+                    "line %0d %s", line_number, words[3]), result);
+      end
+      "wait_ok": begin
+        // wait_ok QUEUE COUNT TIMEOUT: records of the queue written with OKAY
+        int unsigned queue;
+        longint unsigned start = cycle;
+        expect_words(words, 4);
+        queue = dec(words[1]);
+        while (records_ok[queue] < dec(words[2])) begin
+          if (cycle - start > dec(words[3])) begin
+            fail($sformatf("line %0d: queue %0d has %0d records after %0d cycles, expected %0d",
+                           line_number, queue, records_ok[queue], cycle - start, dec(words[2])));
+            finish_test();
+            return;
+          end
+          @(posedge clk);
+        end
+      end
+      "restart": begin
+        // restart QUEUE TIMEOUT: once the queue is halted and idle, restart it from its
+        // completion index and clear its error interrupt
+        int unsigned queue;
+        longint unsigned start = cycle;
+        logic [31:0] index;
+        expect_words(words, 3);
+        queue = dec(words[1]);
+        forever begin
+          lite_access(1'b0, reg_address("q", queue, "Q_STATUS", 0), '0, prot_value("user"), '0,
+                      '0, 0, 1'b0, 0, $sformatf("line %0d Q_STATUS", line_number), result);
+          if (result.data[2] && !result.data[1]) break;
+          if (cycle - start > dec(words[2])) begin
+            fail($sformatf("line %0d: queue %0d did not halt within %0d cycles", line_number,
+                           queue, dec(words[2])));
+            finish_test();
+            return;
+          end
+          wait_cycles(16);
+        end
+        lite_access(1'b0, reg_address("q", queue, "Q_CPL_INDEX", 0), '0, prot_value("user"), '0,
+                    '0, 0, 1'b0, 0, $sformatf("line %0d Q_CPL_INDEX", line_number), result);
+        index = result.data;
+        lite_access(1'b1, reg_address("q", queue, "Q_RESTART", 0), index, prot_value("user"), '0,
+                    '0, 0, 1'b0, 0, $sformatf("line %0d Q_RESTART", line_number), result);
+        lite_access(1'b1, reg_address("q", queue, "Q_IRQ_STATUS", 0), 32'h2, prot_value("user"),
+                    '0, '0, 0, 1'b0, 0, $sformatf("line %0d Q_IRQ_STATUS", line_number), result);
+      end
+      "check_trace": begin
+        // check_trace COMMAND: close the trace and run the checker on the case folder
+        int status;
+        string text = "";
+        for (int i = 1; i < words.size(); i++) text = {text, words[i], " "};
+        $fclose(trace_fd);
+        trace_fd = 0;
+        status = $system({text, case_dir});
+        checks++;
+        if (status != 0) fail($sformatf("trace checker exited with %0d", status));
+      end
       "note": begin
         string text = words[0];
         for (int i = 1; i < words.size(); i++) text = {text, " ", words[i]};
