@@ -7,6 +7,7 @@ AXI_DATA_WIDTH), so that the expected values follow it."""
 import hashlib
 import json
 import pathlib
+import re
 import sys
 from dataclasses import dataclass, field
 
@@ -1476,6 +1477,11 @@ def main():
     if not set_build(sys.argv[3:]):
         return 2
     base = test[: -len(VARIANT_SUFFIX)] if test.endswith(VARIANT_SUFFIX) else test
+    # random_N is the constrained-random test with seed N
+    if re.fullmatch(r"random_\d+", base):
+        import randtest
+        build = dict(NUM_QUEUES=NUM_QUEUES, NUM_KEY_SLOTS=NUM_KEY_SLOTS, AXI_DATA_WIDTH=AXI_DATA_WIDTH)
+        TESTS[base] = lambda s, t: randtest.write(s, int(base[len("random_"):]), build)
     if base not in TESTS:
         print(f"cases.py: no test named {test}", file=sys.stderr)
         return 2
