@@ -1,0 +1,699 @@
+#!/usr/bin/env python3
+"""Check the trace of a constrained-random top-level test against the model: randcheck.py CASEDIR.
+
+The test's plan (plan.json, from randtest.py) holds every descriptor, the memory it loaded and
+the faults it set. The trace (trace.txt, from tb_top) holds every AXI read request, every write
+burst with its data and response, every DRBG word taken and every register access. Where the
+specification leaves an outcome free, every allowed outcome is tried and the data are checked
+against the one the trace shows. The functional cover points reached are written to
+funcover.txt."""
+
+import hashlib
+import itertools
+import json
+import pathlib
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv.model import engine, mlkem  # noqa: E402
+from dv.model.engine import Descriptor, Opcode, Status  # noqa: E402
+from randtest import BUFFER_AREA, PRIV_PAGE, FILL  # noqa: E402
+
+# cycles by which a disable and a job's end may meet and still give either status
+MEET_CYCLES = 32
+SITES = ("read", "write", "fetch", "record")
+RESP_NAMES = {2: "SLVERR", 3: "DECERR"}
+OPS = {Opcode.KEYGEN: "keygen", Opcode.ENCAPS: "encaps", Opcode.DECAPS: "decaps"}
+SIZE_OF = {0: 512, 1: 768, 2: 1024}
+PAGE = 0x1000
+Q_CTRL, Q_STATUS, Q_CPL_INDEX, Q_RESTART = 0x014, 0x024, 0x020, 0x028
+Q_HEAD, Q_IRQ_STATUS, Q_DOORBELL = 0x01C, 0x02C, 0x018
+P_FORCE_DISABLE, P_SLOT_CMD, P_SLOT_INFO = 0x008, 0x00C, 0x400
+
+
+def cover_points():
+    points = []
+    for op, sources in (("keygen", ("mem", "slot")), ("encaps", ("mem",)), ("decaps", ("mem", "slot"))):
+        for size in (512, 768, 1024):
+            for source in sources:
+                for context in (0, 1):
+                    points.append(f"job {op} {size} {source} ctx{context}")
+    points += [f"status {s.name}" for s in Status]
+    points += [f"fault {site} {name}" for site in SITES for name in ("SLVERR", "DECERR")]
+    ops = ("keygen", "encaps", "decaps")
+    points += [f"pair {a} {b}" for a in ops for b in ops]
+    return points
+
+
+class Checker:
+    def __init__(self, casedir):
+        self.dir = pathlib.Path(casedir)
+        self.plan = json.loads((self.dir / "plan.json").read_text())
+        self.build = self.plan["build"]
+        self.slots = self.build["NUM_KEY_SLOTS"]
+        self.errors = []
+        self.checks = 0
+        self.cover = {p: 0 for p in cover_points()}
+        self.rings = {int(q): engine.Ring(v[0], v[1], v[2]) for q, v in self.plan["rings"].items()}
+        self.jobs = {}
+        for queue, posted in self.plan["jobs"].items():
+            for entry in posted:
+                job = dict(entry, queue=int(queue), desc=Descriptor.decode(bytes.fromhex(entry["desc"])))
+                job["params"] = engine.PSET_PARAMS.get(job["desc"].pset) if job["desc"].pset < 3 else None
+                self.jobs[(int(queue), entry["seq"])] = job
+        self.faults = self.plan["faults"]
+        self.read_trace()
+
+    def fail(self, text):
+        self.errors.append(text)
+        print(f"FAIL {text}")
+
+    def check(self, condition, text):
+        self.checks += 1
+        if not condition:
+            self.fail(text)
+        return condition
+
+    # trace
+
+    def read_trace(self):
+        self.reads, self.writes, self.drbg, self.lite = [], [], [], []
+        for line in (self.dir / "trace.txt").read_text().splitlines():
+            words = line.split()
+            cycle, kind = int(words[0]), words[1]
+            if kind == "AR":
+                self.reads.append(dict(cycle=cycle, id=int(words[2]), queue=int(words[3]),
+                                       addr=int(words[4], 16), length=int(words[5]), resp=int(words[6])))
+            elif kind == "B":
+                data = bytes.fromhex(words[7]) if len(words) > 7 else b""
+                self.writes.append(dict(cycle=cycle, aw=int(words[2]), id=int(words[3]),
+                                        queue=int(words[4]), addr=int(words[5], 16),
+                                        resp=int(words[6]), data=data))
+            elif kind == "DRBG":
+                self.drbg.append((cycle, int(words[2], 16)))
+            elif kind == "LITE":
+                self.lite.append(dict(cycle=cycle, start=int(words[2]), write=words[3] == "W",
+                                      addr=int(words[4], 16), prot=int(words[5]),
+                                      value=int(words[6], 16), resp=int(words[7]),
+                                      data=int(words[8], 16)))
+            else:
+                self.fail(f"trace line not read: {line}")
+        self.drbg_bytes = b"".join(w.to_bytes(8, "little") for _, w in self.drbg)
+        self.claimed = [None] * len(self.drbg)
+
+        self.initial = {}
+        for entry in self.plan["memory"]:
+            if "fill" in entry:
+                for i in range(entry["fill"]):
+                    self.initial[entry["at"] + i] = FILL
+            else:
+                for i, value in enumerate(bytes.fromhex(entry["hex"])):
+                    self.initial[entry["at"] + i] = value
+
+    def memory_at(self, address, length, cycle=None):
+        """Bytes at an address after the writes whose response came before the cycle."""
+        image = bytearray(self.initial.get(address + i, 0) for i in range(length))
+        for write in self.writes:
+            if write["resp"] or write["id"] == 3 or (cycle is not None and write["cycle"] >= cycle):
+                continue
+            lo = max(address, write["addr"])
+            hi = min(address + length, write["addr"] + len(write["data"]))
+            if lo < hi:
+                image[lo - address:hi - address] = write["data"][lo - write["addr"]:hi - write["addr"]]
+        return bytes(image)
+
+    # jobs and their bus traffic
+
+    def attribute(self):
+        """Reads and writes of job contexts go to the job whose input or output buffer they hit."""
+        spans = []
+        for key, job in self.jobs.items():
+            job.update(reads=[], writes=[], runs=[])
+            if engine.descriptor_problems(job["desc"], self.slots):
+                job["buffers"] = []
+                continue
+            job["buffers"] = engine.buffer_plan(job["desc"])
+            for buffer in job["buffers"]:
+                address = getattr(job["desc"], buffer.field)
+                spans.append((address, address + buffer.length, buffer.output, key))
+        for read in self.reads:
+            if read["id"] in (1, 2):
+                owners = [k for lo, hi, out, k in spans
+                          if not out and read["addr"] < hi and read["addr"] + read["length"] > lo]
+                self.check(len(owners) == 1, f"read at {read['addr']:#x} of {len(owners)} jobs")
+                for key in owners:
+                    self.jobs[key]["reads"].append(read)
+                    self.check(read["queue"] == key[0], f"read at {read['addr']:#x} carries "
+                               f"AxUSER {read['queue']}, the job is queue {key[0]}'s")
+        for write in self.writes:
+            if write["id"] in (1, 2):
+                owners = [k for lo, hi, out, k in spans
+                          if out and write["addr"] < hi and write["addr"] + len(write["data"]) > lo]
+                self.check(len(owners) == 1, f"write at {write['addr']:#x} of {len(owners)} jobs")
+                for key in owners:
+                    self.jobs[key]["writes"].append(write)
+                    self.check(write["queue"] == key[0], f"write at {write['addr']:#x} carries "
+                               f"AxUSER {write['queue']}, the job is queue {key[0]}'s")
+
+    def records(self):
+        """Records of each queue in order, fetches matched to descriptors, halts found."""
+        self.order = []
+        done = {q: 0 for q in self.rings}
+        fetches = {q: [] for q in self.rings}
+        events = sorted([(r["cycle"], 0, r) for r in self.reads if r["id"] == 0]
+                        + [(w["cycle"], 1, w) for w in self.writes if w["id"] == 3],
+                        key=lambda e: (e[0], e[1]))
+        self.halt_hits = []
+        for cycle, kind, entry in events:
+            queue = entry["queue"]
+            ring = self.rings.get(queue)
+            if ring is None:
+                self.fail(f"{'fetch' if kind == 0 else 'record'} for queue {queue}, which has no ring")
+                continue
+            if kind == 0:
+                slot = (entry["addr"] - ring.desc_base) // 64
+                seq = next((s for s in range(done[queue], done[queue] + ring.entries)
+                            if s % ring.entries == slot), None)
+                if seq is None or (queue, seq) not in self.jobs:
+                    self.fail(f"queue {queue} fetched ring entry {slot} at cycle {cycle}, which "
+                              f"holds no posted descriptor")
+                    continue
+                fetches[queue].append((cycle, seq))
+                self.jobs[(queue, seq)].setdefault("fetches", []).append(cycle)
+                if entry["resp"]:
+                    self.halt_hits.append(("fetch", queue, seq, entry))
+                continue
+            seq = done[queue]
+            if entry["resp"]:
+                self.halt_hits.append(("record", queue, seq, entry))
+                continue
+            done[queue] += 1
+            job = self.jobs.get((queue, seq))
+            if job is None:
+                self.fail(f"queue {queue} wrote a record for descriptor {seq}, which was never posted")
+                continue
+            record = engine.Record.decode(entry["data"][:16]) if len(entry["data"]) == 16 else None
+            if not self.check(record is not None, f"queue {queue} record of {len(entry['data'])} bytes"):
+                continue
+            info = int.from_bytes(entry["data"][8:12], "little")
+            index = ring.wrap(seq)
+            self.check(info >> 25 == 0, f"queue {queue} record {index}: info bits 31:25 set")
+            self.check(entry["addr"] == ring.record_address(index),
+                       f"queue {queue} record {index} at {entry['addr']:#x}, expected "
+                       f"{ring.record_address(index):#x}")
+            self.check((record.index, record.tag, record.phase) == (index, job["desc"].tag, ring.phase(index)),
+                       f"queue {queue} record: index {record.index} tag {record.tag:#x} phase "
+                       f"{record.phase}, expected index {index} tag {job['desc'].tag:#x} phase "
+                       f"{ring.phase(index)}")
+            job["record"] = record
+            job["record_cycle"] = entry["aw"]
+            earlier = [c for c in job.get("fetches", []) if c < entry["aw"]]
+            job["fetch"] = earlier[-1] if earlier else None
+            self.check(job["fetch"] is not None, f"queue {queue} record {index} without a fetch")
+            if record.status in {int(s) for s in Status}:
+                self.cover[f"status {Status(record.status).name}"] += 1
+            self.order.append(job)
+        for key, job in self.jobs.items():
+            self.check("record" in job, f"queue {key[0]} descriptor {key[1]} has no record")
+
+    # the job's own windows
+
+    def activity(self, job):
+        cycles = [r["cycle"] for r in job["reads"]] + [w["aw"] for w in job["writes"]]
+        cycles += [self.drbg[i][0] for i in job["runs"]]
+        return min(cycles) if cycles else None
+
+    def written(self, job):
+        """True when every output byte of the job was written with OKAY."""
+        for buffer in job["buffers"]:
+            if not buffer.output:
+                continue
+            address = getattr(job["desc"], buffer.field)
+            covered = set()
+            for write in job["writes"]:
+                if not write["resp"]:
+                    covered.update(range(write["addr"], write["addr"] + len(write["data"])))
+            if any(a not in covered for a in range(address, address + buffer.length)):
+                return False
+        return True
+
+    def end_of(self, job):
+        cycles = [w["cycle"] for w in job["writes"] if w["cycle"] <= job["record_cycle"]]
+        return max(cycles) if cycles else None
+
+    # randomness
+
+    def claim(self, job, words, test):
+        """The first unclaimed run of words whose bytes pass test; it is marked as the job's."""
+        for start in range(0, len(self.drbg) - words + 1):
+            if any(self.claimed[start:start + words]):
+                continue
+            data = self.drbg_bytes[8 * start:8 * (start + words)]
+            if test(data):
+                self.claimed[start:start + words] = [job["key"]] * words
+                job["runs"] = list(range(start, start + words))
+                return data
+        return None
+
+    # operations
+
+    def output(self, job, name):
+        buffer = next(b for b in job["buffers"] if b.name == name)
+        return self.memory_at(getattr(job["desc"], buffer.field), buffer.length)
+
+    def input(self, job, name):
+        buffer = next(b for b in job["buffers"] if b.name == name)
+        address = getattr(job["desc"], buffer.field)
+        reads = [r["cycle"] for r in job["reads"] if r["cycle"] >= (job["fetch"] or 0)
+                 and address <= r["addr"] < address + buffer.length]
+        return self.memory_at(address, buffer.length, min(reads) if reads else job["record_cycle"])
+
+    def compare(self, job, name, want):
+        seen = self.output(job, name)
+        if seen != want:
+            first = next(i for i in range(len(want)) if seen[i] != want[i])
+            self.fail(f"queue {job['queue']} descriptor {job['seq']} {name}: byte {first} is "
+                      f"{seen[first]:02x}, expected {want[first]:02x}")
+        self.checks += 1
+
+    def keygen_seed(self, job):
+        """d || z of a KeyGen from the DRBG run that its ek was written from."""
+        params = job["params"]
+        ek = self.output(job, "ek")
+        seed = self.claim(job, 8, lambda data: mlkem.hash_g(data[:32] + bytes([params.k]))[0] == ek[-32:])
+        if seed is None:
+            self.fail(f"queue {job['queue']} descriptor {job['seq']}: KeyGen ek matches no DRBG run")
+        return seed
+
+    def run_keygen(self, job):
+        seed = self.keygen_seed(job)
+        if seed is None:
+            return None
+        ek, dk = mlkem.keygen_internal(job["params"], seed[:32], seed[32:])
+        self.compare(job, "ek", ek)
+        if not job["desc"].key_slot:
+            self.compare(job, "dk", dk)
+        return seed
+
+    def run_encaps(self, job):
+        params = job["params"]
+        ek = self.input(job, "ek")
+        key = self.output(job, "K")
+        h = mlkem.hash_h(ek)
+        m = self.claim(job, 4, lambda data: mlkem.hash_g(data + h)[0] == key)
+        if m is None:
+            self.fail(f"queue {job['queue']} descriptor {job['seq']}: Encaps K matches no DRBG run")
+            return
+        want_key, c = mlkem.encaps_internal(params, ek, m)
+        self.compare(job, "c", c)
+
+    def run_decaps(self, job, seeds=None):
+        """K of a Decaps from memory, or the seeds of a slot that give the K seen."""
+        params = job["params"]
+        c = self.input(job, "c")
+        if seeds is None:
+            outcome = mlkem.decaps(params, self.input(job, "dk"), c)
+            if not self.check(outcome.status == mlkem.OK, f"queue {job['queue']} descriptor "
+                              f"{job['seq']}: OK, but the model finds {outcome.status}"):
+                return
+            self.compare(job, "K", outcome.key)
+            return
+        key = self.output(job, "K")
+        matching = []
+        for seed in seeds:
+            _, dk = mlkem.keygen_internal(params, seed[:32], seed[32:])
+            if mlkem.decaps_internal(params, dk, c) == key:
+                matching.append(seed)
+        return matching
+
+    def expected_status(self, job):
+        """Status that the model gives the job when nothing races with it."""
+        desc, params = job["desc"], job["params"]
+        if engine.descriptor_problems(desc, self.slots):
+            return Status.DESC_INVALID
+        if desc.opcode == Opcode.ENCAPS and not mlkem.ek_modulus_ok(params, self.input(job, "ek")):
+            return Status.EK_INVALID
+        if desc.opcode == Opcode.DECAPS and not desc.key_slot and \
+                not mlkem.dk_hash_ok(params, self.input(job, "dk")):
+            return Status.DK_INVALID
+        return Status.OK
+
+    # disables
+
+    def disables(self):
+        windows = {q: [] for q in self.rings}
+        open_at = {}
+        forced = 0
+        for access in self.lite:
+            if not access["write"] or access["resp"]:
+                continue
+            page, offset = access["addr"] // PAGE, access["addr"] % PAGE
+            if page < len(self.rings) and offset == Q_CTRL:
+                key = (page, "ctrl")
+                if access["value"] & 1 == 0 and key not in open_at:
+                    open_at[key] = access["start"]
+                elif access["value"] & 1 and key in open_at:
+                    windows[page].append((open_at.pop(key), access["cycle"]))
+            elif access["addr"] == PRIV_PAGE + P_FORCE_DISABLE:
+                for queue in self.rings:
+                    bit = 1 << queue
+                    if access["value"] & bit and not forced & bit:
+                        open_at[(queue, "force")] = access["start"]
+                    elif not access["value"] & bit and forced & bit:
+                        windows[queue].append((open_at.pop((queue, "force")), access["cycle"]))
+                forced = access["value"]
+        for (queue, _), start in open_at.items():
+            windows[queue].append((start, 1 << 62))
+        self.disabled = windows
+        for queue, spans in windows.items():
+            for start, end in spans:
+                late = [r for r in self.reads if r["id"] == 0 and r["queue"] == queue
+                        and start + MEET_CYCLES < r["cycle"] < end]
+                self.check(not late, f"queue {queue} fetched a descriptor at cycle "
+                           f"{late[0]['cycle'] if late else 0} while disabled from {start} to {end}")
+
+    def abort_allowed(self, job):
+        """ABORTED: a disable reached the job before it ended."""
+        for start, end in self.disabled[job["queue"]]:
+            if start > job["record_cycle"] or end < (job["fetch"] or 0):
+                continue
+            finish = self.end_of(job)
+            if finish is not None and self.written(job) and finish + MEET_CYCLES < start:
+                continue
+            return True
+        return False
+
+    def must_abort(self, job):
+        """OK is wrong when the job ran before a disable and ended well after it."""
+        first = self.activity(job)
+        finish = self.end_of(job)
+        for start, end in self.disabled[job["queue"]]:
+            if first is not None and finish is not None and first < start and finish > start + MEET_CYCLES:
+                return (start, finish)
+        return None
+
+    # key slots
+
+    def slot_commands(self):
+        commands = {s: [] for s in range(self.slots)}
+        pending = None
+        for access in self.lite:
+            if access["addr"] != PRIV_PAGE + P_SLOT_CMD:
+                continue
+            if access["write"] and not access["resp"]:
+                value = access["value"]
+                pending = dict(slot=value & 0x7F, queue=(value >> 8) & 0x1F, bind=bool(value >> 16 & 1),
+                               start=access["start"], end=None)
+                commands[pending["slot"]].append(pending)
+            elif not access["write"] and pending is not None and not access["data"] >> 31:
+                pending["end"] = access["cycle"]
+                pending = None
+        return commands
+
+    def slot_jobs(self):
+        """Jobs that name a slot, checked in the order of their fetches, with every order of the
+        slot's binds that their windows allow."""
+        commands = self.slot_commands()
+        zero = (False, bytes(64))
+        for slot in range(self.slots):
+            binds = commands[slot]
+            owners = [(0, False)]
+            for command in binds:
+                owners.append((command["queue"] if command["bind"] else owners[-1][0], command["bind"]))
+            states = {i: {zero} for i in range(len(binds) + 1)}
+            jobs = sorted((j for j in self.order if j["desc"].key_slot and j["desc"].slot == slot
+                           and not engine.descriptor_problems(j["desc"], self.slots)),
+                          key=lambda j: j["fetch"] or 0)
+            for job in jobs:
+                first = sum(1 for b in binds if b["end"] is not None and b["end"] < (job["fetch"] or 0))
+                last = sum(1 for b in binds if b["start"] < job["record_cycle"])
+                self.slot_job(job, owners, states, first, max(first, last))
+            self.slot_state(slot, binds, owners, states)
+
+    def slot_job(self, job, owners, states, first, last):
+        queue, status = job["queue"], Status(job["record"].status)
+        refused = job["record"].cycles == 0
+        keygen = job["desc"].opcode == Opcode.KEYGEN
+        seed = None
+        if keygen and not refused and self.written(job):
+            seed = self.keygen_seed(job)
+            if seed is not None:
+                ek, _ = mlkem.keygen_internal(job["params"], seed[:32], seed[32:])
+                self.compare(job, "ek", ek)
+        allowed = []
+        new_states = {i: set() for i in states}
+        matched = False
+        for check_at, use_at in itertools.combinations_with_replacement(range(first, last + 1), 2):
+            owned = owners[check_at][1] and owners[check_at][0] == queue
+            for held in states[check_at]:
+                if keygen:
+                    if not owned:
+                        outcome = [(Status.SLOT_DENIED, True, None)]
+                    elif use_at == check_at:
+                        outcome = [(Status.OK, False, "commit")]
+                    else:
+                        outcome = [(Status.SLOT_DENIED, False, None)]
+                    if owned:
+                        outcome += [(Status.BUS_ERROR, False, None), (Status.ABORTED, False, None)]
+                        if use_at == check_at and seed is not None:
+                            outcome.append((Status.ABORTED, False, "commit"))
+                else:
+                    if not owned:
+                        outcome = [(Status.SLOT_DENIED, True, None)]
+                    elif not held[0]:
+                        outcome = [(Status.SLOT_EMPTY, True, None)]
+                    else:
+                        outcome = [(Status.BUS_ERROR, False, None), (Status.ABORTED, False, None)]
+                        owned_then = owners[use_at][1] and owners[use_at][0] == queue
+                        later = [held] if use_at == check_at else states[use_at]
+                        for state in later:
+                            if not owned_then:
+                                outcome.append((Status.SLOT_DENIED, False, None))
+                            elif not state[0]:
+                                outcome.append((Status.SLOT_EMPTY, False, None))
+                            else:
+                                outcome.append((Status.OK, False, state[1]))
+                for want, want_refused, effect in outcome:
+                    allowed.append((want.name, want_refused))
+                    if want != status or want_refused != refused:
+                        continue
+                    if want == Status.OK and not keygen:
+                        if not self.run_decaps(job, [effect]):
+                            continue
+                    if want == Status.ABORTED and not self.abort_allowed(job):
+                        continue
+                    if want == Status.BUS_ERROR and not self.bus_error_seen(job):
+                        continue
+                    if effect == "commit":
+                        if seed is None:
+                            continue
+                        new_states[use_at].add((True, seed))
+                    else:
+                        new_states[use_at].update(states[use_at])
+                    matched = True
+        for i in states:
+            if i < first or i > last or new_states[i]:
+                states[i] = new_states[i] or states[i]
+        if not matched:
+            if status == Status.OK and not keygen:
+                self.fail(f"queue {queue} descriptor {job['seq']} Decaps from slot "
+                          f"{job['desc'].slot}: K matches no seed the slot can hold")
+            else:
+                self.fail(f"queue {queue} descriptor {job['seq']} on slot {job['desc'].slot}: "
+                          f"{status.name} {'refused' if refused else 'dispatched'}, allowed "
+                          f"{sorted(set(allowed))}")
+        self.checks += 1
+
+    def slot_state(self, slot, binds, owners, states):
+        reads = [a for a in self.lite if not a["write"] and a["addr"] == PRIV_PAGE + P_SLOT_INFO + 4 * slot]
+        for access in reads[-1:]:
+            owner, bound = owners[-1]
+            value = access["data"]
+            fulls = {s[0] for s in states[len(binds)]}
+            want = owner | int(bound) << 8 | (len(binds) & 0xFFFF) << 16
+            self.check(value & ~(1 << 9) == want and bool(value >> 9 & 1) in fulls,
+                       f"P_SLOT_INFO[{slot}] {value:08x}, expected {want:08x} with FULL in {sorted(fulls)}")
+
+    # errors on the bus
+
+    def bus_error_seen(self, job):
+        for fault in self.faults:
+            if fault["site"] in ("read", "write") and (fault["queue"], fault["seq"]) == (job["queue"], job["seq"]):
+                traffic = job["reads"] if fault["site"] == "read" else job["writes"]
+                hits = [t for t in traffic if t["resp"]]
+                if hits:
+                    self.cover[f"fault {fault['site']} {RESP_NAMES[hits[0]['resp']]}"] += 1
+                    return True
+        return False
+
+    def halts(self):
+        for site, queue, seq, entry in self.halt_hits:
+            self.cover[f"fault {site} {RESP_NAMES.get(entry['resp'], 'other')}"] += 1
+            planned = [f for f in self.faults if f["site"] == site and f["queue"] == queue]
+            self.check(planned, f"queue {queue}: {site} error at {entry['addr']:#x} that no fault set")
+            ring = self.rings[queue]
+            page = queue * PAGE
+            status = [a for a in self.lite if not a["write"] and a["addr"] == page + Q_STATUS
+                      and a["start"] > entry["cycle"] and a["data"] & 4]
+            restart = [a for a in self.lite if a["write"] and a["addr"] == page + Q_RESTART
+                       and a["start"] > entry["cycle"]]
+            if not self.check(status and restart, f"queue {queue}: no halt seen after the {site} error"):
+                continue
+            value = status[0]["data"]
+            done = sum(1 for w in self.writes if w["id"] == 3 and w["queue"] == queue
+                       and not w["resp"] and w["cycle"] < status[0]["start"])
+            code = 1 if site == "fetch" else 2
+            self.check(value >> 4 & 0xF == code and value >> 16 & 0x1FFF == ring.wrap(done),
+                       f"queue {queue} Q_STATUS {value:08x} after a {site} error, expected halt code "
+                       f"{code} and index {ring.wrap(done)}")
+            self.check(restart[0]["value"] == ring.wrap(done),
+                       f"queue {queue} Q_CPL_INDEX {restart[0]['value']} at the halt, expected "
+                       f"{ring.wrap(done)}")
+        for fault in self.faults:
+            if fault["site"] in ("fetch", "record"):
+                self.check(any(h[0] == fault["site"] and h[1] == fault["queue"] for h in self.halt_hits),
+                           f"queue {fault['queue']}: the {fault['site']} fault at {fault['lo']:#x} was never hit")
+
+    # the whole run
+
+    def run(self):
+        self.attribute()
+        self.records()
+        self.disables()
+        halted = {(h[1]) for h in self.halt_hits}
+        for job in self.order:
+            job["key"] = (job["queue"], job["seq"])
+        for job in self.order:
+            if job["desc"].key_slot and not engine.descriptor_problems(job["desc"], self.slots):
+                continue
+            self.plain_job(job, job["queue"] in halted)
+        self.slot_jobs()
+        self.halts()
+        self.drbg_runs(halted)
+        self.contexts()
+        self.final_registers()
+        self.report()
+
+    def plain_job(self, job, halted):
+        record, desc = job["record"], job["desc"]
+        status = Status(record.status) if record.status < 8 else None
+        name = f"queue {job['queue']} descriptor {job['seq']}"
+        want = self.expected_status(job)
+        refused = want == Status.DESC_INVALID
+        self.check((record.cycles == 0) == refused,
+                   f"{name}: CYCLES {record.cycles} for a {'refused' if refused else 'dispatched'} job")
+        if record.cycles and job["fetch"] is not None:
+            self.check(record.cycles <= job["record_cycle"] - job["fetch"],
+                       f"{name}: CYCLES {record.cycles} exceed the {job['record_cycle'] - job['fetch']} "
+                       f"cycles from fetch to record")
+        allowed = {want}
+        if not refused and self.bus_error_seen(job):
+            allowed = {Status.BUS_ERROR}
+        if not refused and self.abort_allowed(job):
+            allowed.add(Status.ABORTED)
+        if not self.check(status in allowed, f"{name}: status {record.status}, allowed "
+                          f"{sorted(s.name for s in allowed)}"):
+            return
+        if status == Status.OK:
+            meeting = self.must_abort(job)
+            self.check(meeting is None, f"{name}: OK, but it ran before the disable at cycle "
+                       f"{meeting[0] if meeting else 0} and ended at {meeting[1] if meeting else 0}")
+            if desc.opcode == Opcode.KEYGEN:
+                self.run_keygen(job)
+            elif desc.opcode == Opcode.ENCAPS:
+                self.run_encaps(job)
+            else:
+                self.run_decaps(job)
+        elif status in (Status.DESC_INVALID, Status.EK_INVALID, Status.DK_INVALID) and not halted:
+            self.check(not job["writes"], f"{name}: {status.name}, but {len(job['writes'])} output writes")
+            if refused:
+                self.check(not job["reads"], f"{name}: refused, but {len(job['reads'])} reads")
+
+    def drbg_runs(self, halted):
+        optional = 0
+        for job in self.order:
+            demand = engine.drbg_demand(job["desc"]) // 8 if job["buffers"] else 0
+            status = job["record"].status
+            if demand and (status in (Status.EK_INVALID, Status.BUS_ERROR, Status.ABORTED)
+                           or job["queue"] in halted):
+                optional += demand * (1 + len(job.get("fetches", [])))
+            for index in job["runs"]:
+                cycle = self.drbg[index][0]
+                self.check((job["fetch"] or 0) < cycle < job["record_cycle"],
+                           f"queue {job['queue']} descriptor {job['seq']} took DRBG word {index} at "
+                           f"cycle {cycle}, outside its fetch at {job['fetch']} and record at "
+                           f"{job['record_cycle']}")
+        unclaimed = sum(1 for c in self.claimed if c is None)
+        self.check(unclaimed <= optional, f"{unclaimed} DRBG words taken by no job that completed, "
+                   f"at most {optional} may be runs of failed jobs")
+
+    def contexts(self):
+        spans = []
+        for job in self.order:
+            ids = {t["id"] for t in job["reads"] + job["writes"] if t["cycle"] >= (job["fetch"] or 0)}
+            if len(ids) > 1:
+                self.fail(f"queue {job['queue']} descriptor {job['seq']} used both contexts")
+                continue
+            if not ids or job["record"].status != Status.OK:
+                continue
+            context = ids.pop() - 1
+            desc = job["desc"]
+            source = "slot" if desc.key_slot else "mem"
+            op = OPS[desc.opcode]
+            self.cover[f"job {op} {SIZE_OF[desc.pset]} {source} ctx{context}"] += 1
+            traffic = [t["cycle"] for t in job["reads"] + job["writes"] if t["cycle"] >= (job["fetch"] or 0)]
+            spans.append((context, min(traffic), max(traffic), op))
+        for a, b in itertools.combinations(spans, 2):
+            if a[0] != b[0] and a[1] < b[2] and b[1] < a[2]:
+                zero, one = (a, b) if a[0] == 0 else (b, a)
+                self.cover[f"pair {zero[3]} {one[3]}"] += 1
+
+    def final_registers(self):
+        tail = {}
+        for access in self.lite:
+            if not access["write"]:
+                tail[access["addr"]] = access
+        for queue, ring in self.rings.items():
+            posted = sum(1 for k in self.jobs if k[0] == queue)
+            page = queue * PAGE
+            for offset, want, label in ((Q_HEAD, ring.wrap(posted), "Q_HEAD"),
+                                        (Q_CPL_INDEX, ring.wrap(posted), "Q_CPL_INDEX"),
+                                        (Q_DOORBELL, ring.wrap(posted), "Q_DOORBELL"),
+                                        (Q_STATUS, engine.queue_status(True, False, False, False), "Q_STATUS"),
+                                        (Q_IRQ_STATUS, 1, "Q_IRQ_STATUS")):
+                access = tail.get(page + offset)
+                if self.check(access is not None, f"queue {queue} {label} was not read at the end"):
+                    self.check(access["data"] == want and access["resp"] == 0,
+                               f"queue {queue} {label} {access['data']:#x}, expected {want:#x}")
+
+    def report(self):
+        lines = [f"cover {point} {count}" for point, count in self.cover.items()]
+        (self.dir / "funcover.txt").write_text("\n".join(lines) + "\n")
+        reached = sum(1 for c in self.cover.values() if c)
+        statuses = {}
+        for job in self.order:
+            name = Status(job["record"].status).name if job["record"].status < 8 else "bad"
+            statuses[name] = statuses.get(name, 0) + 1
+        print(f"randcheck: {len(self.order)} records {statuses}, {len(self.drbg)} DRBG words, "
+              f"{self.checks} checks, {reached} of {len(self.cover)} cover points")
+        if self.errors:
+            print(f"FAIL randcheck: {len(self.errors)} errors")
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: randcheck.py CASEDIR", file=sys.stderr)
+        return 2
+    checker = Checker(sys.argv[1])
+    try:
+        checker.run()
+    except Exception as error:  # a crash is a failure, never a pass
+        print(f"FAIL randcheck crashed: {error!r}")
+        raise
+    return 1 if checker.errors or not checker.checks else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
