@@ -21,7 +21,8 @@ from dv.model import engine, mlkem  # noqa: E402
 from dv.model.engine import Descriptor, Opcode, Status  # noqa: E402
 from randtest import BUFFER_AREA, PRIV_PAGE, FILL  # noqa: E402
 
-# cycles by which a disable and a job's end may meet and still give either status
+# a disable meets a job's end when the job's last write response comes between MEET_CYCLES before
+# the disable is offered and MEET_CYCLES after its response, and then either status is accepted
 MEET_CYCLES = 32
 SITES = ("read", "write", "fetch", "record")
 RESP_NAMES = {2: "SLVERR", 3: "DECERR"}
@@ -211,7 +212,10 @@ class Checker:
             job["record_cycle"] = entry["aw"]
             earlier = [c for c in job.get("fetches", []) if c < entry["aw"]]
             job["fetch"] = earlier[-1] if earlier else None
-            self.check(job["fetch"] is not None, f"queue {queue} record {index} without a fetch")
+            if self.check(job["fetch"] is not None, f"queue {queue} record {index} without a fetch"):
+                self.check(record.cycles <= entry["aw"] - job["fetch"],
+                           f"queue {queue} record {index}: CYCLES {record.cycles} exceed the "
+                           f"{entry['aw'] - job['fetch']} cycles from its fetch to its record")
             if record.status in {int(s) for s in Status}:
                 self.cover[f"status {Status(record.status).name}"] += 1
             self.order.append(job)
@@ -353,22 +357,22 @@ class Checker:
             if page < len(self.rings) and offset == Q_CTRL:
                 key = (page, "ctrl")
                 if access["value"] & 1 == 0 and key not in open_at:
-                    open_at[key] = access["start"]
+                    open_at[key] = (access["start"], access["cycle"])
                 elif access["value"] & 1 and key in open_at:
-                    windows[page].append((open_at.pop(key), access["cycle"]))
+                    windows[page].append(open_at.pop(key) + (access["cycle"],))
             elif access["addr"] == PRIV_PAGE + P_FORCE_DISABLE:
                 for queue in self.rings:
                     bit = 1 << queue
                     if access["value"] & bit and not forced & bit:
-                        open_at[(queue, "force")] = access["start"]
+                        open_at[(queue, "force")] = (access["start"], access["cycle"])
                     elif not access["value"] & bit and forced & bit:
-                        windows[queue].append((open_at.pop((queue, "force")), access["cycle"]))
+                        windows[queue].append(open_at.pop((queue, "force")) + (access["cycle"],))
                 forced = access["value"]
         for (queue, _), start in open_at.items():
-            windows[queue].append((start, 1 << 62))
+            windows[queue].append(start + (1 << 62,))
         self.disabled = windows
         for queue, spans in windows.items():
-            for start, end in spans:
+            for _, start, end in spans:
                 late = [r for r in self.reads if r["id"] == 0 and r["queue"] == queue
                         and start + MEET_CYCLES < r["cycle"] < end]
                 self.check(not late, f"queue {queue} fetched a descriptor at cycle "
@@ -376,7 +380,7 @@ class Checker:
 
     def abort_allowed(self, job):
         """ABORTED: a disable reached the job before it ended."""
-        for start, end in self.disabled[job["queue"]]:
+        for start, _, end in self.disabled[job["queue"]]:
             if start > job["record_cycle"] or end < (job["fetch"] or 0):
                 continue
             finish = self.end_of(job)
@@ -389,9 +393,9 @@ class Checker:
         """OK is wrong when the job ran before a disable and ended well after it."""
         first = self.activity(job)
         finish = self.end_of(job)
-        for start, end in self.disabled[job["queue"]]:
-            if first is not None and finish is not None and first < start and finish > start + MEET_CYCLES:
-                return (start, finish)
+        for start, taken, _ in self.disabled[job["queue"]]:
+            if first is not None and finish is not None and first < start and finish > taken + MEET_CYCLES:
+                return (taken, finish)
         return None
 
     # key slots
@@ -436,6 +440,9 @@ class Checker:
         queue, status = job["queue"], Status(job["record"].status)
         refused = job["record"].cycles == 0
         keygen = job["desc"].opcode == Opcode.KEYGEN
+        if refused:
+            self.check(not job["reads"] and not job["writes"], f"queue {queue} descriptor "
+                       f"{job['seq']}: refused, but it read or wrote its buffers")
         seed = None
         if keygen and not refused and self.written(job):
             seed = self.keygen_seed(job)
@@ -573,6 +580,7 @@ class Checker:
         self.halts()
         self.drbg_runs(halted)
         self.contexts()
+        self.register_reads()
         self.final_registers()
         self.report()
 
@@ -584,10 +592,6 @@ class Checker:
         refused = want == Status.DESC_INVALID
         self.check((record.cycles == 0) == refused,
                    f"{name}: CYCLES {record.cycles} for a {'refused' if refused else 'dispatched'} job")
-        if record.cycles and job["fetch"] is not None:
-            self.check(record.cycles <= job["record_cycle"] - job["fetch"],
-                       f"{name}: CYCLES {record.cycles} exceed the {job['record_cycle'] - job['fetch']} "
-                       f"cycles from fetch to record")
         allowed = {want}
         if not refused and self.bus_error_seen(job):
             allowed = {Status.BUS_ERROR}
@@ -649,6 +653,47 @@ class Checker:
             if a[0] != b[0] and a[1] < b[2] and b[1] < a[2]:
                 zero, one = (a, b) if a[0] == 0 else (b, a)
                 self.cover[f"pair {zero[3]} {one[3]}"] += 1
+
+    def register_reads(self):
+        """Reads taken during traffic: each value must be one the register held between the
+        access being offered and its response."""
+        commands = self.slot_commands()
+        weights = {}
+        for access in self.lite:
+            page, offset = access["addr"] // PAGE, access["addr"] % PAGE
+            if access["write"]:
+                if access["addr"] - PRIV_PAGE - 0x100 in range(0, 4 * len(self.rings), 4) and not access["resp"]:
+                    weights[(access["addr"] - PRIV_PAGE - 0x100) // 4] = access["value"]
+                continue
+            if access["resp"]:
+                self.fail(f"read of {access['addr']:05x} got response {access['resp']}")
+                continue
+            value = access["data"]
+            if page < len(self.rings) and offset == Q_CPL_INDEX:
+                ring = self.rings[page]
+                ok = [w["cycle"] for w in self.writes if w["id"] == 3 and w["queue"] == page and not w["resp"]]
+                low = sum(1 for c in ok if c < access["start"] - 4)
+                high = sum(1 for c in ok if c <= access["cycle"])
+                self.check(value in {ring.wrap(n) for n in range(low, high + 1)},
+                           f"queue {page} Q_CPL_INDEX {value} at cycle {access['cycle']}, expected "
+                           f"{low} to {high} records")
+            elif access["addr"] - PRIV_PAGE - P_SLOT_INFO in range(0, 4 * self.slots, 4):
+                slot = (access["addr"] - PRIV_PAGE - P_SLOT_INFO) // 4
+                done = [c for c in commands[slot] if c["end"] is not None and c["end"] < access["start"]]
+                if any(c["start"] < access["cycle"] and (c["end"] is None or c["end"] >= access["start"])
+                       for c in commands[slot]):
+                    continue
+                owner, bound = 0, False
+                for command in done:
+                    owner = command["queue"] if command["bind"] else owner
+                    bound = command["bind"]
+                want = owner | int(bound) << 8 | (len(done) & 0xFFFF) << 16
+                self.check(value & ~(1 << 9) == want, f"P_SLOT_INFO[{slot}] {value:08x} at cycle "
+                           f"{access['cycle']}, expected {want:08x} apart from FULL")
+            elif access["addr"] - PRIV_PAGE - 0x100 in range(0, 4 * len(self.rings), 4):
+                queue = (access["addr"] - PRIV_PAGE - 0x100) // 4
+                self.check(value == weights.get(queue, 1), f"P_WEIGHT[{queue}] {value}, expected "
+                           f"{weights.get(queue, 1)}")
 
     def final_registers(self):
         tail = {}

@@ -55,6 +55,7 @@ class Generator:
         self.rings = {}
         self.posted = {}
         self.rung = {}
+        self.slot_used = set()
         self.own_slot = {}
         self.keys = {}
         self.drbg_demand = 0
@@ -83,15 +84,15 @@ class Generator:
 
     def timing(self):
         rng = self.rng
-        rd_low = rng.choice((1, 1, 10, 50, 100))
-        wr_low = rng.choice((1, 1, 10, 50, 100))
+        rd_low = rng.choice((1, 1, 10, 50, 100, 300))
+        wr_low = rng.choice((1, 1, 10, 50, 100, 300))
         profile = [rd_low, rd_low + rng.choice((0, 20, 150, 400)),
                    wr_low, wr_low + rng.choice((0, 20, 150, 400))]
         profile += [rng.choice((30, 60, 90, 100)) for _ in range(5)]
         self.s.cmd("timing", *profile)
         self.s.cmd("interleave", rng.randint(0, 1))
         mode = rng.choice((0, 2, 2))
-        self.s.cmd("drbg_stall", mode, rng.choice((0, 5, 50)), rng.choice((10, 100, 400)))
+        self.s.cmd("drbg_stall", mode, rng.choice((0, 5, 50)), rng.choice((10, 100, 400, 800)))
 
     # descriptors
 
@@ -299,19 +300,20 @@ class Generator:
         order = list(batches)
         rng.shuffle(order)
         # one queue halts on a fetch or record fault, one is disabled, one slot is rebound
+        # up to two queues halt on a fetch or record fault and up to two are disabled
         halting = [q for q in order if q not in self.own_slot and batches[q] <= self.rings[q].entries]
-        halting = rng.choice(halting) if halting and rng.random() < 0.8 else None
-        disabling = [q for q in order if q != halting]
-        disabling = rng.choice(disabling) if disabling and rng.random() < 0.8 else None
+        halting = rng.sample(halting, min(len(halting), rng.choice((0, 1, 1, 2))))
+        disabling = [q for q in order if q not in halting]
+        disabling = rng.sample(disabling, min(len(disabling), rng.choice((0, 1, 2, 2))))
         events = []
         for queue in order:
             chain = {}
             first = len(self.posted[queue])
-            if queue == halting:
+            if queue in halting:
                 self.halt_fault(queue, rng.randrange(first, first + batches[queue]))
             for number in range(batches[queue]):
                 kind = self.pick_kind(queue, chain)
-                if queue == halting and kind in ("keygen_slot", "decaps_slot", "chain"):
+                if queue in halting and kind in ("keygen_slot", "decaps_slot", "chain"):
                     kind = "encaps"
                 if kind == "chain":
                     kinds = ["keygen_slot", "encaps", "decaps_slot"]
@@ -322,19 +324,31 @@ class Generator:
                     self.post(queue, part, size if part != "keygen" else rng.choice(SIZES),
                               rng.random() < 0.2, chain)
             self.doorbell(queue)
-            if queue == disabling:
+            if queue in disabling:
                 events.append(("disable", queue))
             slot = self.own_slot.get(queue)
             if slot is not None and any(p["kind"] in ("keygen_slot", "decaps_slot")
-                                        for p in self.posted[queue][first:]) and rng.random() < 0.5:
+                                        for p in self.posted[queue][first:]) and rng.random() < 0.7:
                 events.append(("rebind", queue))
             s.cmd("wait", rng.choice((0, 0, 50, 300, 1500)))
+            self.peek()
             while events and rng.random() < 0.5:
                 self.event(*events.pop(0))
         while events:
             self.event(*events.pop(0))
-        if halting is not None:
-            s.cmd("restart", halting, 3000000)
+        for queue in halting:
+            s.cmd("restart", queue, 3000000)
+
+    def peek(self):
+        rng = self.rng
+        for _ in range(rng.choice((0, 1, 2))):
+            what = rng.randrange(3)
+            if what == 0:
+                self.s.cmd("peek", "q", rng.randrange(self.queues), "Q_CPL_INDEX", 0, "user")
+            elif what == 1:
+                self.s.cmd("peek", "p", 0, "P_SLOT_INFO", f"{rng.choice(list(self.own_slot.values()) or [0]):x}", "priv")
+            else:
+                self.s.cmd("peek", "p", 0, "P_WEIGHT", f"{rng.randrange(self.queues):x}", "priv")
 
     def halt_fault(self, queue, seq):
         rng = self.rng
@@ -350,6 +364,10 @@ class Generator:
                                     "hi": lo + length, "resp": resp})
 
     def pick_kind(self, queue, chain):
+        if queue in self.own_slot and queue not in self.slot_used:
+            self.slot_used.add(queue)
+            if self.rng.random() < 0.5:
+                return "decaps_slot"
         kinds = dict(KINDS)
         if queue not in self.own_slot:
             for name in ("keygen_slot", "decaps_slot", "chain"):
