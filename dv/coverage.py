@@ -357,6 +357,8 @@ def main():
             errors.append(f"{checker}: {declared - len(found)} cover properties were not compiled "
                           f"by any testbench that passed")
 
+    report += functional_cover(data_files, any(b["name"].startswith("top") for b in all_benches), errors)
+
     excluded_points = len([k for k in points if k[3] in ("line", "branch")
                            and measured_file(k[0]) and excluded_by(exclusions, k[0], k[1])])
     report += ["", f"Excluded: {excluded_points} points under {len(exclusions)} entries of "
@@ -383,6 +385,26 @@ def main():
     print()
     print(text, end="")
     return 1 if errors else 0
+
+
+def functional_cover(data_files, top_run, errors):
+    """Cover points of the test plan that the random top-level test's checker counts, merged
+    over the tests that passed."""
+    counts = collections.Counter()
+    found = [d.parent / "funcover.txt" for d in data_files if (d.parent / "funcover.txt").exists()]
+    for path in found:
+        for line in path.read_text().splitlines():
+            name, count = line[len("cover "):].rsplit(" ", 1)
+            counts[name] += int(count)
+    report = ["", f"Functional cover points of the random top-level test ({len(found)} runs):"]
+    if top_run and not found:
+        errors.append("no random top-level test passed, so no functional cover point was measured")
+    for name in sorted(counts):
+        if not counts[name]:
+            report.append(f"  never reached: {name}")
+            errors.append(f"functional cover point '{name}' was never reached")
+    report.append(f"  {sum(1 for c in counts.values() if c)} of {len(counts)} reached")
+    return report
 
 
 def format_row(name, figures):
