@@ -12,7 +12,7 @@ LINT_BUILDS := default \
 	NUM_KEY_SLOTS=16 NUM_KEY_SLOTS=128 \
 	AXI_DATA_WIDTH=64
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth coverage mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang test regress elab synth coverage mutants formal clean
 
 all: lint test elab
 
@@ -38,6 +38,12 @@ lint-slang:
 
 test:
 	python3 dv/run_tests.py
+
+# more seeds of the random top-level test, outside CI
+REGRESS_JOBS ?= 8
+
+regress:
+	python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --jobs $(REGRESS_JOBS)
 
 formal:
 	dv/formal/run.sh

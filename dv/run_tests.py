@@ -57,9 +57,8 @@ def parse_test_line(listing, number, line):
     return name, params, plusargs
 
 
-def top_tests():
+def top_tests(listing=ROOT / "dv" / "tests" / "top_tests.txt"):
     tests = []
-    listing = ROOT / "dv" / "tests" / "top_tests.txt"
     if not listing.exists():
         return tests
     for number, line in enumerate(listing.read_text().splitlines(), 1):
@@ -129,10 +128,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--listing", type=pathlib.Path, help="top-level tests from this list only")
     options = parser.parse_args()
 
     try:
-        tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
+        if options.listing:
+            tests = top_tests(options.listing.resolve())
+        else:
+            tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
     except ValueError as error:
         print(f"test list: {error}")
         return 1
