@@ -579,6 +579,7 @@ class Checker:
         self.slot_jobs()
         self.halts()
         self.drbg_runs(halted)
+        self.cycle_counts(halted)
         self.contexts()
         self.register_reads()
         self.final_registers()
@@ -614,6 +615,20 @@ class Checker:
             self.check(not job["writes"], f"{name}: {status.name}, but {len(job['writes'])} output writes")
             if refused:
                 self.check(not job["reads"], f"{name}: refused, but {len(job['reads'])} reads")
+
+    def cycle_counts(self, halted):
+        """CYCLES runs from dispatch to job end, so it spans the job's first and last bus
+        transfers of its final run."""
+        for job in self.order:
+            if job["record"].cycles == 0 or job["queue"] in halted:
+                continue
+            traffic = [t["cycle"] for t in job["reads"] + job["writes"] if t["cycle"] > (job["fetch"] or 0)]
+            traffic += [self.drbg[i][0] for i in job["runs"]]
+            if traffic:
+                span = max(traffic) - min(traffic)
+                self.check(job["record"].cycles >= span, f"queue {job['queue']} descriptor "
+                           f"{job['seq']}: CYCLES {job['record'].cycles}, but its transfers span "
+                           f"{span} cycles")
 
     def drbg_runs(self, halted):
         optional = 0

@@ -377,7 +377,11 @@ class Generator:
 
     def event(self, what, queue):
         s, rng = self.s, self.rng
-        s.cmd("wait", rng.choice((0, 200, 1000, 3000, 6000)))
+        if rng.random() < 0.7:
+            s.cmd("wait_active", queue, 40000)
+            s.cmd("wait", rng.choice((0, 0, 20, 200, 1000, 2000)))
+        else:
+            s.cmd("wait", rng.choice((0, 200, 1000, 3000, 6000)))
         if what == "disable":
             force = rng.random() < 0.5
             if force:

@@ -315,6 +315,15 @@ module tb_top
     end
   end
 
+  // last cycle a job context of each queue issued a read or a write
+  longint unsigned last_active[MAX_QUEUES];
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready && m_axi_arid inside {4'd1, 4'd2})
+      last_active[m_axi_aruser] <= cycle;
+    if (rst_n && m_axi_awvalid && m_axi_awready && m_axi_awid inside {4'd1, 4'd2})
+      last_active[m_axi_awuser] <= cycle;
+  end
+
   // ports in reset, once the reset has seen a clock edge
   logic reset_settled;
   always @(posedge clk) begin
@@ -1185,6 +1194,14 @@ module tb_top
                     '0, 0, 1'b0, 0, $sformatf("line %0d Q_RESTART", line_number), result);
         lite_access(1'b1, reg_address("q", queue, "Q_IRQ_STATUS", 0), 32'h2, prot_value("user"),
                     '0, '0, 0, 1'b0, 0, $sformatf("line %0d Q_IRQ_STATUS", line_number), result);
+      end
+      "wait_active": begin
+        // wait_active QUEUE TIMEOUT: until a job of the queue issues a read or a write, so that
+        // the next command lands while it runs; a queue with no job left only delays the script
+        longint unsigned start = cycle;
+        expect_words(words, 3);
+        while (last_active[dec(words[1])] < start && cycle - start < dec(words[2])) @(posedge clk);
+        if (last_active[dec(words[1])] < start) note($sformatf("queue %0d had no job running", dec(words[1])));
       end
       "check_trace": begin
         // check_trace COMMAND: close the trace and run the checker on the case folder
