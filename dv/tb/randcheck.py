@@ -663,6 +663,7 @@ class Checker:
             op = OPS[desc.opcode]
             self.cover[f"job {op} {SIZE_OF[desc.pset]} {source} ctx{context}"] += 1
             traffic = [t["cycle"] for t in job["reads"] + job["writes"] if t["cycle"] >= (job["fetch"] or 0)]
+            traffic += [self.drbg[i][0] for i in job["runs"]]
             spans.append((context, min(traffic), max(traffic), op))
         for a, b in itertools.combinations(spans, 2):
             if a[0] != b[0] and a[1] < b[2] and b[1] < a[2]:

@@ -26,8 +26,8 @@ DRBG_LOAD = 1000
 
 # job kinds and their odds
 KINDS = {
-    "keygen": 10, "keygen_slot": 8, "encaps": 12, "decaps": 10, "decaps_flip": 4,
-    "decaps_slot": 6, "chain": 6, "invalid": 3, "denied": 3, "ek_invalid": 3, "dk_invalid": 3,
+    "keygen": 12, "keygen_slot": 8, "encaps": 12, "decaps": 10, "decaps_flip": 4,
+    "decaps_slot": 4, "chain": 10, "invalid": 3, "denied": 3, "ek_invalid": 3, "dk_invalid": 3,
     "read_fault": 3, "write_fault": 3,
 }
 
@@ -221,7 +221,7 @@ class Generator:
 
     def run(self):
         s, rng = self.s, self.rng
-        jobs_per_queue = max(2, 48 // self.queues)
+        jobs_per_queue = max(2, 56 // self.queues)
         s.cmd("seed", self.seed)
         s.cmd("trace", "trace.txt")
         self.timing()
