@@ -24,6 +24,8 @@ from randtest import BUFFER_AREA, PRIV_PAGE, FILL  # noqa: E402
 # a disable meets a job's end when the job's last write response comes between MEET_CYCLES before
 # the disable is offered and MEET_CYCLES after its response, and then either status is accepted
 MEET_CYCLES = 32
+# the specification's bound on an abort, apart from the wait for outstanding AXI responses
+ABORT_CYCLES = 2000
 SITES = ("read", "write", "fetch", "record")
 RESP_NAMES = {2: "SLVERR", 3: "DECERR"}
 OPS = {Opcode.KEYGEN: "keygen", Opcode.ENCAPS: "encaps", Opcode.DECAPS: "decaps"}
@@ -80,7 +82,7 @@ class Checker:
     # trace
 
     def read_trace(self):
-        self.reads, self.writes, self.drbg, self.lite = [], [], [], []
+        self.reads, self.writes, self.drbg, self.lite, self.responses = [], [], [], [], []
         for line in (self.dir / "trace.txt").read_text().splitlines():
             words = line.split()
             cycle, kind = int(words[0]), words[1]
@@ -92,6 +94,8 @@ class Checker:
                 self.writes.append(dict(cycle=cycle, aw=int(words[2]), id=int(words[3]),
                                         queue=int(words[4]), addr=int(words[5], 16),
                                         resp=int(words[6]), data=data))
+            elif kind == "R":
+                self.responses.append((cycle, int(words[2])))
             elif kind == "DRBG":
                 self.drbg.append((cycle, int(words[2], 16)))
             elif kind == "LITE":
@@ -210,6 +214,7 @@ class Checker:
                        f"{ring.phase(index)}")
             job["record"] = record
             job["record_cycle"] = entry["aw"]
+            job["record_b"] = entry["cycle"]
             earlier = [c for c in job.get("fetches", []) if c < entry["aw"]]
             job["fetch"] = earlier[-1] if earlier else None
             if self.check(job["fetch"] is not None, f"queue {queue} record {index} without a fetch"):
@@ -433,10 +438,13 @@ class Checker:
             for job in jobs:
                 first = sum(1 for b in binds if b["end"] is not None and b["end"] < (job["fetch"] or 0))
                 last = sum(1 for b in binds if b["start"] < job["record_cycle"])
-                self.slot_job(job, owners, states, first, max(first, last))
+                # the slot check comes before the job's first transfer
+                active = self.activity(job)
+                checked = last if active is None else sum(1 for b in binds if b["start"] < active)
+                self.slot_job(job, owners, states, first, max(first, last), max(first, min(last, checked)))
             self.slot_state(slot, binds, owners, states)
 
-    def slot_job(self, job, owners, states, first, last):
+    def slot_job(self, job, owners, states, first, last, checked):
         queue, status = job["queue"], Status(job["record"].status)
         refused = job["record"].cycles == 0
         keygen = job["desc"].opcode == Opcode.KEYGEN
@@ -453,6 +461,8 @@ class Checker:
         new_states = {i: set() for i in states}
         matched = False
         for check_at, use_at in itertools.combinations_with_replacement(range(first, last + 1), 2):
+            if check_at > checked:
+                continue
             owned = owners[check_at][1] and owners[check_at][0] == queue
             for held in states[check_at]:
                 if keygen:
@@ -493,16 +503,17 @@ class Checker:
                         continue
                     if want == Status.BUS_ERROR and not self.bus_error_seen(job):
                         continue
-                    if effect == "commit":
-                        if seed is None:
-                            continue
-                        new_states[use_at].add((True, seed))
-                    else:
-                        new_states[use_at].update(states[use_at])
+                    if effect == "commit" and seed is None:
+                        continue
+                    # each outcome leaves every position as it was, but for its commit
+                    for i in states:
+                        if effect == "commit" and i == use_at:
+                            new_states[i].add((True, seed))
+                        else:
+                            new_states[i].update(states[i])
                     matched = True
-        for i in states:
-            if i < first or i > last or new_states[i]:
-                states[i] = new_states[i] or states[i]
+        if matched:
+            states.update(new_states)
         if not matched:
             if status == Status.OK and not keygen:
                 self.fail(f"queue {queue} descriptor {job['seq']} Decaps from slot "
@@ -580,6 +591,7 @@ class Checker:
         self.halts()
         self.drbg_runs(halted)
         self.cycle_counts(halted)
+        self.abort_times(halted)
         self.contexts()
         self.register_reads()
         self.final_registers()
@@ -615,6 +627,25 @@ class Checker:
             self.check(not job["writes"], f"{name}: {status.name}, but {len(job['writes'])} output writes")
             if refused:
                 self.check(not job["reads"], f"{name}: refused, but {len(job['reads'])} reads")
+
+    def abort_times(self, halted):
+        """An aborted job's record is issued within ABORT_CYCLES of the latest of its disable, its
+        own last AXI response and the previous record of its queue."""
+        previous = {}
+        for job in self.order:
+            queue = job["queue"]
+            if job["record"].status == Status.ABORTED and queue not in halted:
+                ids = {t["id"] for t in job["reads"] + job["writes"] if t["cycle"] >= (job["fetch"] or 0)}
+                last = [w["cycle"] for w in job["writes"] if w["cycle"] <= job["record_cycle"]]
+                last += [c for c, i in self.responses if i in ids and (job["fetch"] or 0) < c <= job["record_cycle"]]
+                taken = [t for _, t, _ in self.disabled[queue] if t <= job["record_cycle"] + MEET_CYCLES]
+                if taken:
+                    start = max([max(taken)] + last + [previous.get(queue, 0)])
+                    self.check(job["record_cycle"] <= start + ABORT_CYCLES,
+                               f"queue {queue} descriptor {job['seq']}: ABORTED record issued at cycle "
+                               f"{job['record_cycle']}, {job['record_cycle'] - start} cycles after the "
+                               f"disable, its last response or the previous record")
+            previous[queue] = job["record_b"]
 
     def cycle_counts(self, halted):
         """CYCLES runs from dispatch to job end, so it spans the job's first and last bus

@@ -348,7 +348,10 @@ class Generator:
             elif what == 1:
                 self.s.cmd("peek", "p", 0, "P_SLOT_INFO", f"{rng.choice(list(self.own_slot.values()) or [0]):x}", "priv")
             else:
-                self.s.cmd("peek", "p", 0, "P_WEIGHT", f"{rng.randrange(self.queues):x}", "priv")
+                queue = rng.randrange(self.queues)
+                if rng.random() < 0.5:
+                    self.s.cmd("wr", "p", 0, "P_WEIGHT", f"{queue:x}", f"{rng.randint(1, 8):x}", "priv", OKAY, 0)
+                self.s.cmd("peek", "p", 0, "P_WEIGHT", f"{queue:x}", "priv")
 
     def halt_fault(self, queue, seq):
         rng = self.rng
@@ -384,11 +387,17 @@ class Generator:
             s.cmd("wait", rng.choice((0, 200, 1000, 3000, 6000)))
         if what == "disable":
             force = rng.random() < 0.5
+            # now and then the DRBG goes silent, so that the disable may find a job waiting on it
+            silent = rng.random() < 0.3
+            if silent:
+                s.cmd("drbg_stall", 1, 30000, 30000)
             if force:
                 s.cmd("wr", "p", 0, "P_FORCE_DISABLE", 0, f"{1 << queue:x}", "priv", OKAY, 0)
             else:
                 s.cmd("wr", "q", queue, "Q_CTRL", 0, "0", "user", OKAY, 0)
             s.cmd("poll", "q", queue, "Q_STATUS", 0, 0, "2", "user", 200000)
+            if silent:
+                s.cmd("drbg_stall", 2, 0, 100)
             s.cmd("wait", rng.choice((0, 100, 2000)))
             if force:
                 s.cmd("wr", "p", 0, "P_FORCE_DISABLE", 0, "0", "priv", OKAY, 0)

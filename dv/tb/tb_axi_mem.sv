@@ -128,6 +128,7 @@ module tb_axi_mem
       arready <= chance(state, ready_percent[CH_AR]);
 
       if (rvalid && rready) begin
+        if (rlast) trace($sformatf("R %0d", rid));
         reads[sending].beat++;
         if (reads[sending].beat == reads[sending].beats) begin
           reads.delete(sending);
