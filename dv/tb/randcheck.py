@@ -398,9 +398,12 @@ class Checker:
         """OK is wrong when the job ran before a disable and ended well after it."""
         first = self.activity(job)
         finish = self.end_of(job)
-        for start, taken, _ in self.disabled[job["queue"]]:
+        for start, taken, end in self.disabled[job["queue"]]:
             if first is not None and finish is not None and first < start and finish > taken + MEET_CYCLES:
                 return (taken, finish)
+            # nor may a job be dispatched while its queue is disabled
+            if first is not None and taken + MEET_CYCLES < first < end:
+                return (taken, first)
         return None
 
     # key slots
@@ -615,8 +618,8 @@ class Checker:
             return
         if status == Status.OK:
             meeting = self.must_abort(job)
-            self.check(meeting is None, f"{name}: OK, but it ran before the disable at cycle "
-                       f"{meeting[0] if meeting else 0} and ended at {meeting[1] if meeting else 0}")
+            self.check(meeting is None, f"{name}: OK, but it ran across the disable at cycle "
+                       f"{meeting[0] if meeting else 0} (seen at cycle {meeting[1] if meeting else 0})")
             if desc.opcode == Opcode.KEYGEN:
                 self.run_keygen(job)
             elif desc.opcode == Opcode.ENCAPS:
