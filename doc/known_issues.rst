@@ -36,4 +36,8 @@ Weaknesses
 - The RAM wrappers have no unit testbench of their own. They are exercised through the scratchpad, DMA and key store tests, and their masked write is not covered.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry no cover properties.
+- The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
+- The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
+- The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase.
+- The random test bounds the DRBG words taken by jobs that failed by the demand of those jobs, and does not attribute each such partial run to its job.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.

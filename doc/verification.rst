@@ -182,3 +182,100 @@ The two waivers are given in the table. Row m15 changes the reset value of ``s_a
 Three survivors of the first run got new test cases. The polynomial unit test now checks that a partition's lock stays high from the cycle after a locking command is taken until its ``done``, runs an NTT and an add cut off in the cycle after acceptance (m16), and runs NTTs, adds and subtracts back to back against the sum of their cycle budgets plus one pipeline fill (m20). The sampler test offers a second command from the cycle after the first is taken and checks both results (m22). One row (m28) left the table because its fault, a constant index past the end of an array, does not build, and a later draw added m31.
 
 No row fell on the completion unit or the key store. CI runs ``make mutants UNITS="regs sched dma keccak sampler poly codec spad"``, every unit with rows except the sequencer, which took 116 s. The sequencer's rows are left out of CI because ``make mutants UNITS=seq`` took 381 s, most of it the eqy proof of m03.
+
+Constrained-random test
+-----------------------
+
+The random top-level test (``random_N`` in ``dv/tests/top_tests.txt``, seed N) runs in the top-level testbench. ``dv/tb/randtest.py`` draws the whole run from the seed and the build and writes the testbench script, and ``dv/tb/randcheck.py`` checks the trace that the testbench writes of its ports. The script calls the checker once every queue has its records, and the test fails when the checker fails. A watchdog in cycles, set from the number of jobs, ends a hung run as a failure.
+
+Stimulus
+~~~~~~~~
+
+Every queue of the build gets a ring of 2, 4, 8, 32 or 4096 entries and a random weight, ``P_QUANTUM`` is drawn once, and the queues post about 56 jobs in all (at least two each) in three phases. About half of the queues own a key slot. Each job is a KeyGen, Encaps or Decaps at a random parameter set, with the key in memory or in the queue's own key slot, and one in five carries ``FENCE``. Small rings get more jobs than they hold, so they wrap, and a descriptor is written into a ring entry only after the entry's previous record. Doorbells come at random times, weights are changed during the run, and a phase ends when every queue has its records. Some jobs form a chain in one queue (a KeyGen to the slot, a fenced Encaps of the ek it wrote and a fenced Decaps from the slot of that ciphertext), so that a valid decapsulation from a slot is checked. Memory timing (read and write latency from 1 to about 700 cycles and the ready and valid odds of every AXI channel), response interleaving and DRBG stalls are drawn again for each phase.
+
+Faults are drawn per job and per phase:
+
+- SLVERR or DECERR on a 16-byte range of a job's input or output buffer,
+- a one-shot SLVERR or DECERR on a descriptor fetch or a record write, which halts the queue, after which the script waits for ``Q_STATUS.HALTED`` and restarts the queue from ``Q_CPL_INDEX``,
+- invalid descriptors, KeyGen and Decaps naming a slot of another queue or of no queue, Decaps from an empty slot, an ek with a coefficient of 3329 or more, a dk whose stored H(ek) is changed, and a ciphertext with one flipped bit,
+- a queue disabled through ``Q_CTRL`` or ``P_FORCE_DISABLE`` while one of its jobs runs, sometimes with the DRBG silent, until its ``BUSY`` falls, and then enabled again,
+- a slot bound again to its queue, unbound, or bound to another queue and back, while a KeyGen to it or a Decaps from it runs.
+
+Checks
+~~~~~~
+
+The checker runs the model on the plan and the trace. It checks:
+
+- every record of every queue (address, index, tag, phase, status, ring order and reserved bits), with ``CYCLES`` zero exactly for a refused descriptor and otherwise no shorter than the span of the job's own transfers and no longer than the time from its fetch to its record,
+- every output byte of a job that ends with ``OK`` against the model, and that a job whose status forbids output, or a refused job, touches none of its buffers,
+- that every read and write of a job context falls in one job's buffers and carries that job's queue in ``AxUSER``, and that a job uses one context's ID,
+- the DRBG words of every KeyGen and Encaps, which must form one unbroken run taken between the job's fetch and its record, with no word used twice, and with no more words left over than the jobs that failed may have taken,
+- that a disabled queue fetches no descriptor and starts no job, and that an aborted job's record is issued within the specification's 2,000 cycles of the latest of the disable, the job's last AXI response and the previous record of its queue,
+- the halt code and index of each halt against the records written,
+- the register reads, which are ``Q_CPL_INDEX``, ``P_SLOT_INFO`` and ``P_WEIGHT`` during the run, and every queue's ``Q_HEAD``, ``Q_CPL_INDEX``, ``Q_DOORBELL``, ``Q_STATUS`` and ``Q_IRQ_STATUS`` and every slot's ``P_SLOT_INFO`` at the end.
+
+A slot's contents are followed through every bind and commit, and each Decaps from the slot checks them by its K.
+
+Where the specification leaves the outcome free, the checker accepts each allowed outcome and checks the data against the one seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Accepted
+   * - Order of the two jobs' DRBG runs
+     - any order, with each job's run found from its outputs
+   * - Disable meeting a job's end
+     - ``OK`` or ``ABORTED`` when the job's last write response comes between 32 cycles before the disable is offered and 32 cycles after its response, otherwise only the status that the order gives
+   * - Bind or unbind against a job's slot check, its Decaps slot read or its KeyGen commit
+     - every order of the bind and the job's steps that their times allow, with the job refused (``CYCLES`` zero) or dispatched, and the slot's contents after it as that order leaves them
+   * - Jobs of a queue that halts
+     - any of the jobs in flight may complete before the halt, and the halt index must equal the records written
+   * - Outputs of a job that ends with ``BUS_ERROR`` or ``ABORTED``
+     - any bytes within its own output buffers
+
+Functional cover
+~~~~~~~~~~~~~~~~
+
+The checker counts the cover points below and writes them to ``funcover.txt`` in the test's folder. ``make coverage`` merges the points of the random tests that pass in it and fails when one is never reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Reached when
+   * - operation, parameter set, key source and context (30)
+     - a job completes with ``OK`` in that context, taken from its AXI ID
+   * - status code (8)
+     - a record carries it
+   * - SLVERR and DECERR at the input read, output write, descriptor fetch and record write (8)
+     - the response is seen at that site
+   * - pair of operations in context 0 and context 1 (9)
+     - the two contexts' jobs overlap, from their first transfer or DRBG word to their last transfer
+
+Seeds and run time
+~~~~~~~~~~~~~~~~~~
+
+``make test`` runs ten seeds: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Together they reach every functional cover point. ``make regress``, which CI does not run, runs the 42 seeds of ``dv/tests/regress_tests.txt``: 32 at the default build and two at each end of the parameter ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Time
+     - Measured by
+   * - one seed, default build
+     - 1 to 4, 23
+     - 34 s to 48 s on one core
+     - ``make test`` (``top.random_1`` and the others)
+   * - the ten seeds of ``make test``, two at a time
+     - 10
+     - 3 min 3 s
+     - ``python3 dv/run_tests.py --only top.random_ --jobs 2``
+   * - the regression, two at a time
+     - 42
+     - 13 min 9 s
+     - ``make regress REGRESS_JOBS=2``
+
+Every seed passed in these runs, so the random test has found no fault in the design.

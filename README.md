@@ -53,7 +53,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 | `make formal` | the SymbiYosys proofs at four queues |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv`, each run against its test on a copy |
 
-[doc/verification.rst](doc/verification.rst) describes the coverage, the proofs and the mutants.
+[doc/verification.rst](doc/verification.rst) describes the coverage, the proofs, the mutants and the constrained-random test. `make regress`, outside CI, runs more seeds of the random test.
 
 `make synth` synthesizes the default build at the slow corner. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
