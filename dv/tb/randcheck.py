@@ -1,14 +1,6 @@
 #!/usr/bin/env python3
-"""Check the trace of a constrained-random top-level test against the model: randcheck.py CASEDIR.
+"""Check the trace of a constrained-random top-level test against the model: randcheck.py CASEDIR."""
 
-The test's plan (plan.json, from randtest.py) holds every descriptor, the memory it loaded and
-the faults it set. The trace (trace.txt, from tb_top) holds every AXI read request, every write
-burst with its data and response, every DRBG word taken and every register access. Where the
-specification leaves an outcome free, every allowed outcome is tried and the data are checked
-against the one the trace shows. The functional cover points reached are written to
-funcover.txt."""
-
-import hashlib
 import itertools
 import json
 import pathlib
@@ -19,7 +11,7 @@ sys.path.insert(0, str(ROOT))
 
 from dv.model import engine, mlkem  # noqa: E402
 from dv.model.engine import Descriptor, Opcode, Status  # noqa: E402
-from randtest import BUFFER_AREA, PRIV_PAGE, FILL  # noqa: E402
+from randtest import FILL, PRIV_PAGE  # noqa: E402
 
 # a disable meets a job's end when the job's last write response comes between MEET_CYCLES before
 # the disable is offered and MEET_CYCLES after its response, and then either status is accepted

@@ -1,5 +1,4 @@
-"""Constrained-random top-level test: the script for tb_top and the plan that randcheck.py
-checks the trace against. Everything is drawn from one seed and the build."""
+"""Script and plan of the constrained-random top-level test, drawn from a seed and the build."""
 
 import hashlib
 import json
