@@ -121,8 +121,9 @@ module tb_axi_mem
         burst.user = aruser;
         burst.due = cycle + pick(state, rd_latency_min, rd_latency_max) + extra_delay(araddr);
         burst.resp = fault_resp(araddr, burst.beats * BEAT_BYTES, 1);
-        trace($sformatf("AR %0d %0d %010h %0d %0d", arid, aruser, araddr, burst.beats * BEAT_BYTES,
-                        burst.resp));
+        trace($sformatf(
+              "AR %0d %0d %010h %0d %0d", arid, aruser, araddr, burst.beats * BEAT_BYTES, burst.resp
+              ));
         reads.push_back(burst);
       end
       arready <= chance(state, ready_percent[CH_AR]);

@@ -60,8 +60,16 @@ module tb_axil_drv
     result.data = data;
     result.resp = resp;
     lite_results[req.id] = result;
-    trace($sformatf("LITE %0d %s %05h %0d %08h %0d %08h", req.write ? write_start : read_start,
-                    req.write ? "W" : "R", req.addr, req.prot, req.data, resp, data));
+    trace($sformatf(
+          "LITE %0d %s %05h %0d %08h %0d %08h",
+          req.write ? write_start : read_start,
+          req.write ? "W" : "R",
+          req.addr,
+          req.prot,
+          req.data,
+          resp,
+          data
+          ));
     checks++;
     if (resp != req.expect_resp)
       fail($sformatf(

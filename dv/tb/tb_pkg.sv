@@ -296,7 +296,7 @@ package tb_pkg;
     for (int q = 0; q < MAX_QUEUES; q++) begin
       rings[q].valid = 1'b0;
       expected[q].delete();
-      records_seen[q]   = 0;
+      records_seen[q] = 0;
       records_failed[q] = 0;
       records_ok[q] = 0;
       fetch_cycle[q].delete();

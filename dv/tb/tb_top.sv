@@ -1157,10 +1157,20 @@ module tb_top
         longint unsigned start = cycle;
         expect_words(words, 4);
         queue = dec(words[1]);
-        while (records_ok[queue] < dec(words[2])) begin
+        while (records_ok[queue] < dec(
+            words[2]
+        )) begin
           if (cycle - start > dec(words[3])) begin
-            fail($sformatf("line %0d: queue %0d has %0d records after %0d cycles, expected %0d",
-                           line_number, queue, records_ok[queue], cycle - start, dec(words[2])));
+            fail($sformatf(
+                 "line %0d: queue %0d has %0d records after %0d cycles, expected %0d",
+                 line_number,
+                 queue,
+                 records_ok[queue],
+                 cycle - start,
+                 dec(
+                     words[2]
+                 )
+                 ));
             finish_test();
             return;
           end
@@ -1176,24 +1186,30 @@ module tb_top
         expect_words(words, 3);
         queue = dec(words[1]);
         forever begin
-          lite_access(1'b0, reg_address("q", queue, "Q_STATUS", 0), '0, prot_value("user"), '0,
-                      '0, 0, 1'b0, 0, $sformatf("line %0d Q_STATUS", line_number), result);
+          lite_access(1'b0, reg_address("q", queue, "Q_STATUS", 0), '0, prot_value("user"), '0, '0,
+                      0, 1'b0, 0, $sformatf("line %0d Q_STATUS", line_number), result);
           if (result.data[2] && !result.data[1]) break;
           if (cycle - start > dec(words[2])) begin
-            fail($sformatf("line %0d: queue %0d did not halt within %0d cycles", line_number,
-                           queue, dec(words[2])));
+            fail($sformatf(
+                 "line %0d: queue %0d did not halt within %0d cycles",
+                 line_number,
+                 queue,
+                 dec(
+                     words[2]
+                 )
+                 ));
             finish_test();
             return;
           end
           wait_cycles(16);
         end
-        lite_access(1'b0, reg_address("q", queue, "Q_CPL_INDEX", 0), '0, prot_value("user"), '0,
-                    '0, 0, 1'b0, 0, $sformatf("line %0d Q_CPL_INDEX", line_number), result);
+        lite_access(1'b0, reg_address("q", queue, "Q_CPL_INDEX", 0), '0, prot_value("user"), '0, '0,
+                    0, 1'b0, 0, $sformatf("line %0d Q_CPL_INDEX", line_number), result);
         index = result.data;
         lite_access(1'b1, reg_address("q", queue, "Q_RESTART", 0), index, prot_value("user"), '0,
                     '0, 0, 1'b0, 0, $sformatf("line %0d Q_RESTART", line_number), result);
-        lite_access(1'b1, reg_address("q", queue, "Q_IRQ_STATUS", 0), 32'h2, prot_value("user"),
-                    '0, '0, 0, 1'b0, 0, $sformatf("line %0d Q_IRQ_STATUS", line_number), result);
+        lite_access(1'b1, reg_address("q", queue, "Q_IRQ_STATUS", 0), 32'h2, prot_value("user"), '0,
+                    '0, 0, 1'b0, 0, $sformatf("line %0d Q_IRQ_STATUS", line_number), result);
       end
       "wait_active": begin
         // wait_active QUEUE TIMEOUT: until a job of the queue issues a read or a write, so that
@@ -1201,7 +1217,8 @@ module tb_top
         longint unsigned start = cycle;
         expect_words(words, 3);
         while (last_active[dec(words[1])] < start && cycle - start < dec(words[2])) @(posedge clk);
-        if (last_active[dec(words[1])] < start) note($sformatf("queue %0d had no job running", dec(words[1])));
+        if (last_active[dec(words[1])] < start)
+          note($sformatf("queue %0d had no job running", dec(words[1])));
       end
       "check_trace": begin
         // check_trace COMMAND: close the trace and run the checker on the case folder
@@ -1210,7 +1227,7 @@ module tb_top
         for (int i = 1; i < words.size(); i++) text = {text, words[i], " "};
         $fclose(trace_fd);
         trace_fd = 0;
-        status = $system({text, case_dir});
+        status   = $system({text, case_dir});
         checks++;
         if (status != 0) fail($sformatf("trace checker exited with %0d", status));
       end
