@@ -207,7 +207,7 @@ Checks
 The checker runs the model on the plan and the trace. It checks:
 
 - every record of every queue (address, index, tag, phase, status, ring order and reserved bits), with ``CYCLES`` zero exactly for a refused descriptor and otherwise no shorter than the span of the job's own transfers and no longer than the time from its fetch to its record,
-- every output byte of a job that ends with ``OK`` against the model, and that a job whose status forbids output, or a refused job, touches none of its buffers,
+- every output byte of a job that ends with ``OK`` against the model, that a job whose status forbids output writes none, and that a refused job neither reads nor writes its buffers,
 - that every read and write of a job context falls in one job's buffers and carries that job's queue in ``AxUSER``, and that a job uses one context's ID,
 - the DRBG words of every KeyGen and Encaps, which must form one unbroken run taken between the job's fetch and its record, with no word used twice, and with no more words left over than the jobs that failed may have taken,
 - that a disabled queue fetches no descriptor and starts no job, and that an aborted job's record is issued within the specification's 2,000 cycles of the latest of the disable, the job's last AXI response and the previous record of its queue,
