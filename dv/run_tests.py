@@ -136,11 +136,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--perf", action="store_true", help="the long runs of make perf instead")
+    parser.add_argument("--listing", type=pathlib.Path, help="top-level tests from this list only")
     options = parser.parse_args()
 
     try:
         if options.perf:
             tests = [dict(test, timeout=PERF_TIMEOUT_S) for test in perf_tests()]
+        elif options.listing:
+            tests = top_tests(options.listing.resolve())
         else:
             tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
     except ValueError as error:
