@@ -44,152 +44,102 @@ module dpq_seq
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : g_queues_check
     $error("NUM_QUEUES out of range");
   end
-  localparam int unsigned TICKETS = 4;
-  localparam int unsigned TICKET_W = $clog2(TICKETS);
 
   // context signals
-  logic       [      NUM_CTX-1:0]                                   ctx_start;
-  logic       [      NUM_CTX-1:0]                                   ctx_ready;
-  logic       [      NUM_CTX-1:0]                                   ctx_free;
-  logic       [      NUM_CTX-1:0]                                   ctx_running;
-  logic       [      NUM_CTX-1:0]                                   ctx_end;
-  status_e    [      NUM_CTX-1:0]                                   ctx_status;
-  logic       [      NUM_CTX-1:0][       QUEUE_W-1:0]               ctx_queue;
-  logic       [      NUM_CTX-1:0]                                   ctx_seed_clear;
-  logic       [      NUM_CTX-1:0]                                   ctx_rd_valid;
-  logic       [      NUM_CTX-1:0]                                   ctx_rd_ready;
-  logic       [      NUM_CTX-1:0][        ADDR_W-1:0]               ctx_rd_addr;
-  logic       [      NUM_CTX-1:0][         LEN_W-1:0]               ctx_rd_len;
-  logic       [      NUM_CTX-1:0]                                   ctx_wr_valid;
-  logic       [      NUM_CTX-1:0]                                   ctx_wr_ready;
-  logic       [      NUM_CTX-1:0][        ADDR_W-1:0]               ctx_wr_addr;
-  logic       [      NUM_CTX-1:0][         LEN_W-1:0]               ctx_wr_len;
-  logic       [      NUM_CTX-1:0]                                   ctx_want;
-  logic       [      NUM_CTX-1:0][         UNITS-1:0]               ctx_need;
-  logic       [      NUM_CTX-1:0]                                   ctx_grant;
-  logic       [      NUM_CTX-1:0]                                   ctx_issue;
-  logic       [      NUM_CTX-1:0]                                   ctx_release;
-  logic       [      NUM_CTX-1:0]                                   ctx_aborting;
-  logic       [      NUM_CTX-1:0]                                   ctx_flush;
-  logic       [      NUM_CTX-1:0]                                   ctx_units_idle;
-  logic       [      NUM_CTX-1:0][ COMMAND_UNITS-1:0]               ctx_issue_unit;
-  cmd_t       [      NUM_CTX-1:0]                                   ctx_unit_cmd;
-  cmd_t       [      NUM_CTX-1:0]                                   ctx_sample_cmd;
-  logic       [      NUM_CTX-1:0][       ENTRY_W-1:0]               ctx_issue_entry;
-  logic       [      NUM_CTX-1:0][ COMMAND_UNITS-1:0]               ctx_unit_done;
-  logic       [      NUM_CTX-1:0]                                   ctx_push_first;
-  xfer_t      [      NUM_CTX-1:0]                                   ctx_first;
-  logic       [      NUM_CTX-1:0]                                   ctx_push_second;
-  xfer_t      [      NUM_CTX-1:0]                                   ctx_second;
-  logic       [      NUM_CTX-1:0]                                   ctx_compare_differ;
-  field_e     [      NUM_CTX-1:0]                                   ctx_compare_first;
-  field_e     [      NUM_CTX-1:0]                                   ctx_compare_second;
-  logic       [      NUM_CTX-1:0]                                   ctx_select_bar;
-  logic       [      NUM_CTX-1:0]                                   ctx_key_write;
-  logic       [      NUM_CTX-1:0]                                   ctx_key_request;
-  key_op_e    [      NUM_CTX-1:0]                                   ctx_key_op;
-  logic       [      NUM_CTX-1:0]                                   ctx_key_done;
-  logic       [      NUM_CTX-1:0][         KEY_W-1:0]               ctx_key_seed;
-  job_t       [      NUM_CTX-1:0]                                   ctx_job;
+  logic       [NUM_CTX-1:0]                                   ctx_start;
+  logic       [NUM_CTX-1:0]                                   ctx_ready;
+  logic       [NUM_CTX-1:0]                                   ctx_free;
+  logic       [NUM_CTX-1:0]                                   ctx_running;
+  logic       [NUM_CTX-1:0]                                   ctx_end;
+  logic       [NUM_CTX-1:0]                                   end_grant;
+  status_e    [NUM_CTX-1:0]                                   ctx_status;
+  logic       [NUM_CTX-1:0][       QUEUE_W-1:0]               ctx_queue;
+  logic       [NUM_CTX-1:0]                                   ctx_seed_clear;
+  logic       [NUM_CTX-1:0]                                   ctx_rd_valid;
+  logic       [NUM_CTX-1:0]                                   ctx_rd_ready;
+  logic       [NUM_CTX-1:0][        ADDR_W-1:0]               ctx_rd_addr;
+  logic       [NUM_CTX-1:0][         LEN_W-1:0]               ctx_rd_len;
+  logic       [NUM_CTX-1:0]                                   ctx_wr_valid;
+  logic       [NUM_CTX-1:0]                                   ctx_wr_ready;
+  logic       [NUM_CTX-1:0][        ADDR_W-1:0]               ctx_wr_addr;
+  logic       [NUM_CTX-1:0][         LEN_W-1:0]               ctx_wr_len;
+  logic       [NUM_CTX-1:0]                                   ctx_want;
+  logic       [NUM_CTX-1:0][         UNITS-1:0]               ctx_need;
+  logic       [NUM_CTX-1:0]                                   ctx_grant;
+  logic       [NUM_CTX-1:0]                                   ctx_issue;
+  logic       [NUM_CTX-1:0]                                   ctx_release;
+  logic       [NUM_CTX-1:0]                                   ctx_aborting;
+  logic       [NUM_CTX-1:0]                                   ctx_flush;
+  logic       [NUM_CTX-1:0]                                   ctx_units_idle;
+  logic       [NUM_CTX-1:0][ COMMAND_UNITS-1:0]               ctx_issue_unit;
+  cmd_t       [NUM_CTX-1:0]                                   ctx_unit_cmd;
+  cmd_t       [NUM_CTX-1:0]                                   ctx_sample_cmd;
+  logic       [NUM_CTX-1:0][       ENTRY_W-1:0]               ctx_issue_entry;
+  logic       [NUM_CTX-1:0][ COMMAND_UNITS-1:0]               ctx_unit_done;
+  logic       [NUM_CTX-1:0]                                   ctx_push_first;
+  xfer_t      [NUM_CTX-1:0]                                   ctx_first;
+  logic       [NUM_CTX-1:0]                                   ctx_push_second;
+  xfer_t      [NUM_CTX-1:0]                                   ctx_second;
+  logic       [NUM_CTX-1:0]                                   ctx_compare_differ;
+  field_e     [NUM_CTX-1:0]                                   ctx_compare_first;
+  field_e     [NUM_CTX-1:0]                                   ctx_compare_second;
+  logic       [NUM_CTX-1:0]                                   ctx_select_bar;
+  logic       [NUM_CTX-1:0]                                   ctx_key_write;
+  logic       [NUM_CTX-1:0]                                   ctx_key_request;
+  key_op_e    [NUM_CTX-1:0]                                   ctx_key_op;
+  logic       [NUM_CTX-1:0]                                   ctx_key_done;
+  logic       [NUM_CTX-1:0][         KEY_W-1:0]               ctx_key_seed;
+  job_t       [NUM_CTX-1:0]                                   ctx_job;
+  logic       [NUM_CTX-1:0][ COMMAND_UNITS-1:0][ ENTRY_W-1:0] done_entry;
 
   // route signals
-  logic       [      NUM_CTX-1:0]                                   route_space;
-  logic       [      NUM_CTX-1:0]                                   route_idle;
-  logic       [      NUM_CTX-1:0][         UNITS-1:0]               route_busy;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0]               route_done;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0][ ENTRY_W-1:0] route_done_entry;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0]               route_done_second;
-  logic       [      NUM_CTX-1:0]                                   route_seed_start;
-  seed_read_t [      NUM_CTX-1:0]                                   route_seed_spec;
-  logic       [      NUM_CTX-1:0][               7:0]               route_seed_suffix0;
-  logic       [      NUM_CTX-1:0][               7:0]               route_seed_suffix1;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0]               route_seed_write_valid;
-  field_e     [      NUM_CTX-1:0][       SOURCES-1:0]               route_seed_write_field;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0][         1:0] route_seed_write_word;
-  logic       [      NUM_CTX-1:0][       SOURCES-1:0][STREAM_W-1:0] route_seed_write_data;
-  logic       [      NUM_CTX-1:0]                                   route_dma_valid;
-  logic       [      NUM_CTX-1:0]                                   route_dma_ready;
-  logic       [      NUM_CTX-1:0][      STREAM_W-1:0]               route_dma_data;
-  logic       [      NUM_CTX-1:0]                                   route_write_valid;
-  logic       [      NUM_CTX-1:0]                                   route_write_ready;
-  logic       [      NUM_CTX-1:0][      STREAM_W-1:0]               route_write_data;
-  logic       [      NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_write_nbytes;
-  logic       [      NUM_CTX-1:0]                                   route_write_last;
-  logic       [      NUM_CTX-1:0]                                   route_codec_out_valid;
-  logic       [      NUM_CTX-1:0]                                   route_codec_out_ready;
-  logic       [      NUM_CTX-1:0]                                   route_codec_in_valid;
-  logic       [      NUM_CTX-1:0]                                   route_codec_in_ready;
-  logic       [      NUM_CTX-1:0][      STREAM_W-1:0]               route_codec_in_data;
-  logic       [      NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_codec_in_nbytes;
-  logic       [      NUM_CTX-1:0]                                   route_codec_in_last;
-  logic       [      NUM_CTX-1:0]                                   route_absorb_valid;
-  logic       [      NUM_CTX-1:0]                                   route_absorb_ready;
-  logic       [      NUM_CTX-1:0][      STREAM_W-1:0]               route_absorb_data;
-  logic       [      NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_absorb_nbytes;
-  logic       [      NUM_CTX-1:0]                                   route_absorb_last;
-  logic       [      NUM_CTX-1:0]                                   route_squeeze_valid;
-  logic       [      NUM_CTX-1:0]                                   route_squeeze_ready;
-  logic       [      NUM_CTX-1:0]                                   route_sample_valid;
-  logic       [      NUM_CTX-1:0]                                   route_sample_ready;
-  logic       [      NUM_CTX-1:0][      STREAM_W-1:0]               route_sample_data;
-  logic       [      NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_sample_nbytes;
-  logic       [      NUM_CTX-1:0]                                   route_sample_last;
-  logic       [      NUM_CTX-1:0]                                   route_squeeze_done;
-  logic       [      NUM_CTX-1:0]                                   route_drbg_valid;
-  logic       [      NUM_CTX-1:0]                                   route_drbg_ready;
-
-  logic                                                             stop_armed_q;
-
-  // unit ownership
-  logic       [        UNITS-1:0]                                   owner_valid_q;
-  logic       [        UNITS-1:0]                                   owner_q;
-  logic       [        UNITS-1:0]                                   release_q;
-  logic                                                             older_q;
-  logic       [      NUM_CTX-1:0][         UNITS-1:0]               usable;
-  logic       [        UNITS-1:0]                                   port_free;
-  logic       [        UNITS-1:0]                                   unit_drained;
-  logic       [        UNITS-1:0]                                   group_drained;
-  logic       [        UNITS-1:0][         UNITS-1:0]               group_q;
-  logic       [      NUM_CTX-1:0]                                   owns_keccak;
-  logic       [      NUM_CTX-1:0]                                   owns_sampler;
-  logic       [      NUM_CTX-1:0]                                   owns_codec;
-  logic       [      NUM_CTX-1:0]                                   owns_drbg;
-
-  // unit command ports
-  logic       [COMMAND_UNITS-1:0]                                   cmd_valid_q;
-  cmd_t       [COMMAND_UNITS-1:0]                                   cmd_q;
-  logic       [COMMAND_UNITS-1:0][       ENTRY_W-1:0]               cmd_entry_q;
-  logic       [COMMAND_UNITS-1:0]                                   cmd_ready;
-  logic       [COMMAND_UNITS-1:0]                                   cmd_done;
-  logic       [COMMAND_UNITS-1:0][       TICKETS-1:0]               tag_valid_q;
-  logic       [COMMAND_UNITS-1:0][       TICKETS-1:0]               tag_ctx_q;
-  logic       [COMMAND_UNITS-1:0][       TICKETS-1:0][ ENTRY_W-1:0] tag_entry_q;
-  logic       [COMMAND_UNITS-1:0][      TICKET_W-1:0]               tag_head_q;
-  logic       [COMMAND_UNITS-1:0][      TICKET_W-1:0]               tag_tail_q;
-  logic       [COMMAND_UNITS-1:0]                                   tag_full;
-  logic       [COMMAND_UNITS-1:0]                                   tag_empty;
-  logic       [COMMAND_UNITS-1:0]                                   head_ctx;
-  logic       [COMMAND_UNITS-1:0][       ENTRY_W-1:0]               head_entry;
-  logic       [      NUM_CTX-1:0][ COMMAND_UNITS-1:0][ ENTRY_W-1:0] done_entry;
-
-  // key port
-  logic                                                             key_valid_q;
-  logic                                                             key_wait_q;
-  logic                                                             key_ctx_q;
-  key_op_e                                                          key_op_q;
-  logic       [   KEY_SLOT_W-1:0]                                   key_slot_q;
-  logic       [      QUEUE_W-1:0]                                   key_queue_q;
-  logic       [        GEN_W-1:0]                                   key_gen_q;
-  logic       [        KEY_W-1:0]                                   key_data_q;
-
-  // end of job, one a cycle
-  logic       [      NUM_CTX-1:0]                                   end_grant;
-  logic                                                             end_turn_q;
+  logic       [NUM_CTX-1:0]                                   route_space;
+  logic       [NUM_CTX-1:0]                                   route_idle;
+  logic       [NUM_CTX-1:0][         UNITS-1:0]               route_busy;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0]               route_done;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0][ ENTRY_W-1:0] route_done_entry;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0]               route_done_second;
+  logic       [NUM_CTX-1:0]                                   route_seed_start;
+  seed_read_t [NUM_CTX-1:0]                                   route_seed_spec;
+  logic       [NUM_CTX-1:0][               7:0]               route_seed_suffix0;
+  logic       [NUM_CTX-1:0][               7:0]               route_seed_suffix1;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0]               route_seed_write_valid;
+  field_e     [NUM_CTX-1:0][       SOURCES-1:0]               route_seed_write_field;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0][         1:0] route_seed_write_word;
+  logic       [NUM_CTX-1:0][       SOURCES-1:0][STREAM_W-1:0] route_seed_write_data;
+  logic       [NUM_CTX-1:0]                                   route_dma_valid;
+  logic       [NUM_CTX-1:0]                                   route_dma_ready;
+  logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_dma_data;
+  logic       [NUM_CTX-1:0]                                   route_write_valid;
+  logic       [NUM_CTX-1:0]                                   route_write_ready;
+  logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_write_data;
+  logic       [NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_write_nbytes;
+  logic       [NUM_CTX-1:0]                                   route_write_last;
+  logic       [NUM_CTX-1:0]                                   route_codec_out_valid;
+  logic       [NUM_CTX-1:0]                                   route_codec_out_ready;
+  logic       [NUM_CTX-1:0]                                   route_codec_in_valid;
+  logic       [NUM_CTX-1:0]                                   route_codec_in_ready;
+  logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_codec_in_data;
+  logic       [NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_codec_in_nbytes;
+  logic       [NUM_CTX-1:0]                                   route_codec_in_last;
+  logic       [NUM_CTX-1:0]                                   route_absorb_valid;
+  logic       [NUM_CTX-1:0]                                   route_absorb_ready;
+  logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_absorb_data;
+  logic       [NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_absorb_nbytes;
+  logic       [NUM_CTX-1:0]                                   route_absorb_last;
+  logic       [NUM_CTX-1:0]                                   route_squeeze_valid;
+  logic       [NUM_CTX-1:0]                                   route_squeeze_ready;
+  logic       [NUM_CTX-1:0]                                   route_sample_valid;
+  logic       [NUM_CTX-1:0]                                   route_sample_ready;
+  logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_sample_data;
+  logic       [NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_sample_nbytes;
+  logic       [NUM_CTX-1:0]                                   route_sample_last;
+  logic       [NUM_CTX-1:0]                                   route_squeeze_done;
+  logic       [NUM_CTX-1:0]                                   route_drbg_valid;
+  logic       [NUM_CTX-1:0]                                   route_drbg_ready;
 
   // contexts
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
-    assign ctx_start[c] = job.valid && job.ctx == 1'(c);
-
     dpq_seq_ctx #(
         .CTX(1'(c))
     ) u_ctx (
@@ -349,318 +299,102 @@ module dpq_seq
         .drbg_data       (drbg_data)
     );
 
-    assign owns_keccak[c] = owner_valid_q[UNIT_KECCAK] && owner_q[UNIT_KECCAK] == 1'(c);
-    assign owns_sampler[c] = owner_valid_q[UNIT_SAMPLER] && owner_q[UNIT_SAMPLER] == 1'(c);
-    assign owns_codec[c] = owner_valid_q[UNIT_CODEC] && owner_q[UNIT_CODEC] == 1'(c);
-    assign owns_drbg[c] = owner_valid_q[UNIT_DRBG] && owner_q[UNIT_DRBG] == 1'(c);
-
-    assign route_codec_out_valid[c] = cod_out.valid && owns_codec[c];
-    assign route_codec_in_ready[c] = cod_in.ready && owns_codec[c];
-    assign route_absorb_ready[c] = kec_absorb.ready && owns_keccak[c];
-    assign route_squeeze_valid[c] = kec_squeeze.valid && owns_keccak[c];
-    assign route_sample_ready[c] = smp_bytes.ready && owns_sampler[c];
-    assign route_squeeze_done[c] = kec_cmd.done && owns_keccak[c];
-    assign route_drbg_valid[c] = drbg_valid && owns_drbg[c];
-
-    assign ctx_key_done[c] = key.rsp_valid && key_wait_q && key_ctx_q == 1'(c);
-    assign end_grant[c] = ctx_end[c] && (!ctx_end[1-c] || end_turn_q == 1'(c));
   end
 
-  // job hand-off
-  assign job.ctx_free = ctx_free;
-  assign job.init_done = rst_n && (&ctx_ready);
-  assign job.end_valid = |end_grant;
-  assign job.end_ctx = end_grant[1];
-  assign job.end_status = end_grant[1] ? ctx_status[1] : ctx_status[0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_turn_q <= 1'b0;
-    end else if (|end_grant) begin
-      end_turn_q <= !end_grant[1];
-    end
-  end
-
-  // per-context dma
-  assign rd0_cmd.valid = ctx_rd_valid[0];
-  assign rd0_cmd.addr = ctx_rd_addr[0];
-  assign rd0_cmd.len = ctx_rd_len[0];
-  assign rd0_cmd.queue = ctx_queue[0];
-  assign ctx_rd_ready[0] = rd0_cmd.ready;
-  assign rd1_cmd.valid = ctx_rd_valid[1];
-  assign rd1_cmd.addr = ctx_rd_addr[1];
-  assign rd1_cmd.len = ctx_rd_len[1];
-  assign rd1_cmd.queue = ctx_queue[1];
-  assign ctx_rd_ready[1] = rd1_cmd.ready;
-  assign wr0_cmd.valid = ctx_wr_valid[0];
-  assign wr0_cmd.addr = ctx_wr_addr[0];
-  assign wr0_cmd.len = ctx_wr_len[0];
-  assign wr0_cmd.queue = ctx_queue[0];
-  assign ctx_wr_ready[0] = wr0_cmd.ready;
-  assign wr1_cmd.valid = ctx_wr_valid[1];
-  assign wr1_cmd.addr = ctx_wr_addr[1];
-  assign wr1_cmd.len = ctx_wr_len[1];
-  assign wr1_cmd.queue = ctx_queue[1];
-  assign ctx_wr_ready[1] = wr1_cmd.ready;
-
-  assign route_dma_valid[0] = rd0_data.valid;
-  assign route_dma_data[0] = rd0_data.data;
-  assign rd0_data.ready = rst_n && route_dma_ready[0];
-  assign route_dma_valid[1] = rd1_data.valid;
-  assign route_dma_data[1] = rd1_data.data;
-  assign rd1_data.ready = rst_n && route_dma_ready[1];
-
-  assign wr0_data.valid = rst_n && route_write_valid[0];
-  assign wr0_data.data = route_write_data[0];
-  assign wr0_data.nbytes = route_write_nbytes[0];
-  assign wr0_data.last = route_write_last[0];
-  assign route_write_ready[0] = wr0_data.ready;
-  assign wr1_data.valid = rst_n && route_write_valid[1];
-  assign wr1_data.data = route_write_data[1];
-  assign wr1_data.nbytes = route_write_nbytes[1];
-  assign wr1_data.last = route_write_last[1];
-  assign route_write_ready[1] = wr1_data.ready;
-
-  assign dma_abort = ctx_flush;
-
-  // shared streams follow the unit's owner
-  always_comb begin
-    logic absorb_ctx;
-    logic codec_ctx;
-    logic sample_ctx;
-    absorb_ctx = owner_q[UNIT_KECCAK];
-    codec_ctx = owner_q[UNIT_CODEC];
-    sample_ctx = owner_q[UNIT_SAMPLER];
-
-    kec_absorb.valid = rst_n && owner_valid_q[UNIT_KECCAK] && route_absorb_valid[absorb_ctx];
-    kec_absorb.data = route_absorb_data[absorb_ctx];
-    kec_absorb.nbytes = route_absorb_nbytes[absorb_ctx];
-    kec_absorb.last = route_absorb_last[absorb_ctx];
-    kec_squeeze.ready = rst_n && owner_valid_q[UNIT_KECCAK] && route_squeeze_ready[absorb_ctx];
-
-    cod_in.valid = rst_n && owner_valid_q[UNIT_CODEC] && route_codec_in_valid[codec_ctx];
-    cod_in.data = route_codec_in_data[codec_ctx];
-    cod_in.nbytes = route_codec_in_nbytes[codec_ctx];
-    cod_in.last = route_codec_in_last[codec_ctx];
-    cod_out.ready = rst_n && owner_valid_q[UNIT_CODEC] && route_codec_out_ready[codec_ctx];
-
-    smp_bytes.valid = rst_n && owner_valid_q[UNIT_SAMPLER] && route_sample_valid[sample_ctx];
-    smp_bytes.data = route_sample_data[sample_ctx];
-    smp_bytes.nbytes = route_sample_nbytes[sample_ctx];
-    smp_bytes.last = route_sample_last[sample_ctx];
-
-    drbg_ready = rst_n && owner_valid_q[UNIT_DRBG] && route_drbg_ready[owner_q[UNIT_DRBG]];
-  end
-
-  // the sampler holds its stop until its next command, so only a running command's stop counts
-  assign kec_stop = smp_stop && stop_armed_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stop_armed_q <= 1'b0;
-    end else if (smp_cmd.valid && smp_cmd.ready) begin
-      stop_armed_q <= 1'b1;
-    end else if (smp_cmd.done) begin
-      stop_armed_q <= 1'b0;
-    end
-  end
-
-  // arbitration: the older job wins a unit both contexts want
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      for (int unit = 0; unit < UNITS; unit++) begin
-        logic contend;
-        contend = ctx_want[1-c] && ctx_need[1-c][unit] && older_q == 1'(1 - c);
-        if (owner_valid_q[unit]) begin
-          usable[c][unit] = owner_q[unit] == 1'(c) && !(release_q[unit] && contend);
-        end else begin
-          usable[c][unit] = !contend;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
-      port_free[unit] = !cmd_valid_q[unit] && !tag_full[unit];
-    end
-    port_free[UNIT_DRBG] = 1'b1;
-    port_free[UNIT_KEY]  = !key_valid_q && !key_wait_q;
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_grant[c] = ((ctx_need[c] & ~(usable[c] & port_free)) == '0);
-    end
-  end
-
-  // a released unit is free once its commands and transfers are over
-  always_comb begin
-    for (int unit = 0; unit < UNITS; unit++) begin
-      unit_drained[unit] = route_busy[owner_q[unit]][unit] == 1'b0;
-    end
-    for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
-      unit_drained[unit] = unit_drained[unit] && !cmd_valid_q[unit] && tag_empty[unit];
-    end
-    unit_drained[UNIT_KEY] = unit_drained[UNIT_KEY] && !key_valid_q && !key_wait_q;
-  end
-
-  // units taken together are given back together
-  always_comb begin
-    for (int unit = 0; unit < UNITS; unit++) begin
-      group_drained[unit] = 1'b1;
-      for (int other = 0; other < UNITS; other++) begin
-        if (owner_valid_q[other] && owner_q[other] == owner_q[unit] &&
-            group_q[other] == group_q[unit] && !unit_drained[other]) begin
-          group_drained[unit] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owner_valid_q <= '0;
-      owner_q <= '0;
-      group_q <= '0;
-      release_q <= '0;
-      older_q <= 1'b0;
-    end else begin
-      for (int unit = 0; unit < UNITS; unit++) begin
-        if (owner_valid_q[unit] && release_q[unit] && group_drained[unit]) begin
-          owner_valid_q[unit] <= 1'b0;
-          release_q[unit] <= 1'b0;
-        end
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (owner_valid_q[unit] && owner_q[unit] == 1'(c) &&
-              (ctx_aborting[c] || ctx_release[c])) begin
-            release_q[unit] <= 1'b1;
-          end
-          if (ctx_issue[c] && ctx_need[c][unit]) begin
-            owner_valid_q[unit] <= 1'b1;
-            owner_q[unit] <= 1'(c);
-            release_q[unit] <= ctx_release[c];
-            group_q[unit] <= ctx_need[c];
-          end
-        end
-      end
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_start[c]) older_q <= ctx_running[1-c] ? 1'(1 - c) : 1'(c);
-      end
-    end
-  end
-
-  // unit command ports with their end tags
-  assign cmd_ready[UNIT_KECCAK] = kec_cmd.ready;
-  assign cmd_ready[UNIT_SAMPLER] = smp_cmd.ready;
-  assign cmd_ready[UNIT_POLY] = poly_cmd.ready;
-  assign cmd_ready[UNIT_CODEC] = cod_cmd.ready;
-  assign cmd_done[UNIT_KECCAK] = kec_cmd.done;
-  assign cmd_done[UNIT_SAMPLER] = smp_cmd.done;
-  assign cmd_done[UNIT_POLY] = poly_cmd.done;
-  assign cmd_done[UNIT_CODEC] = cod_cmd.done;
-
-  assign kec_cmd.valid = rst_n && cmd_valid_q[UNIT_KECCAK];
-  assign kec_cmd.cmd = cmd_q[UNIT_KECCAK];
-  assign kec_cmd.abort = ctx_aborting;
-  assign smp_cmd.valid = rst_n && cmd_valid_q[UNIT_SAMPLER];
-  assign smp_cmd.cmd = cmd_q[UNIT_SAMPLER];
-  assign smp_cmd.abort = ctx_aborting;
-  assign poly_cmd.valid = rst_n && cmd_valid_q[UNIT_POLY];
-  assign poly_cmd.cmd = cmd_q[UNIT_POLY];
-  assign poly_cmd.abort = ctx_aborting;
-  assign cod_cmd.valid = rst_n && cmd_valid_q[UNIT_CODEC];
-  assign cod_cmd.cmd = cmd_q[UNIT_CODEC];
-  assign cod_cmd.abort = ctx_aborting;
-
-  always_comb begin
-    for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
-      tag_full[unit]   = tag_valid_q[unit][tag_tail_q[unit]];
-      tag_empty[unit]  = !tag_valid_q[unit][tag_head_q[unit]];
-      head_ctx[unit]   = tag_ctx_q[unit][tag_head_q[unit]];
-      head_entry[unit] = tag_entry_q[unit][tag_head_q[unit]];
-    end
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_units_idle[c] = 1'b1;
-      for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
-        ctx_unit_done[c][unit] = cmd_done[unit] && !tag_empty[unit] && head_ctx[unit] == 1'(c);
-        done_entry[c][unit] = head_entry[unit];
-        if (cmd_valid_q[unit] && cmd_q[unit].ctx == 1'(c)) ctx_units_idle[c] = 1'b0;
-        for (int tag = 0; tag < TICKETS; tag++) begin
-          if (tag_valid_q[unit][tag] && tag_ctx_q[unit][tag] == 1'(c)) ctx_units_idle[c] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_valid_q <= '0;
-      tag_valid_q <= '0;
-      tag_head_q  <= '0;
-      tag_tail_q  <= '0;
-    end else begin
-      for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
-        if (cmd_valid_q[unit] && cmd_ready[unit]) begin
-          cmd_valid_q[unit] <= 1'b0;
-          tag_valid_q[unit][tag_tail_q[unit]] <= 1'b1;
-          tag_ctx_q[unit][tag_tail_q[unit]] <= cmd_q[unit].ctx;
-          tag_entry_q[unit][tag_tail_q[unit]] <= cmd_entry_q[unit];
-          tag_tail_q[unit] <= tag_tail_q[unit] + 1'b1;
-        end
-        if (cmd_done[unit] && !tag_empty[unit]) begin
-          tag_valid_q[unit][tag_head_q[unit]] <= 1'b0;
-          tag_head_q[unit] <= tag_head_q[unit] + 1'b1;
-        end
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (ctx_issue_unit[c][unit]) begin
-            cmd_valid_q[unit] <= 1'b1;
-            cmd_q[unit] <= (unit == UNIT_SAMPLER) ? ctx_sample_cmd[c] : ctx_unit_cmd[c];
-            cmd_entry_q[unit] <= ctx_issue_entry[c];
-          end
-        end
-      end
-    end
-  end
-
-  // key store port, one request at a time
-  assign key.req_valid = rst_n && key_valid_q;
-  assign key.req_op = key_op_q;
-  assign key.req_slot = key_slot_q;
-  assign key.req_queue = key_queue_q;
-  assign key.req_gen = key_gen_q;
-  assign key.req_need_full = key_op_q == KEY_READ;
-  assign key.req_data = key_data_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      key_valid_q <= 1'b0;
-      key_wait_q <= 1'b0;
-      key_ctx_q <= 1'b0;
-      key_op_q <= KEY_READ;
-      key_slot_q <= '0;
-      key_queue_q <= '0;
-      key_gen_q <= '0;
-      key_data_q <= '0;
-    end else begin
-      if (key_valid_q && key.req_ready) begin
-        key_valid_q <= 1'b0;
-        key_wait_q  <= 1'b1;
-        key_data_q  <= '0;
-      end
-      if (key_wait_q && key.rsp_valid) key_wait_q <= 1'b0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_key_request[c]) begin
-          key_valid_q <= 1'b1;
-          key_ctx_q <= 1'(c);
-          key_op_q <= ctx_key_op[c];
-          key_slot_q <= ctx_job[c].slot;
-          key_queue_q <= ctx_job[c].queue;
-          key_gen_q <= ctx_job[c].slot_gen;
-          key_data_q <= (ctx_key_op[c] == KEY_COMMIT) ? ctx_key_seed[c] : '0;
-        end
-      end
-    end
-  end
+  // issue, arbitration and the shared ports
+  dpq_seq_issue u_issue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job                  (job),
+      .kec_cmd              (kec_cmd),
+      .smp_cmd              (smp_cmd),
+      .poly_cmd             (poly_cmd),
+      .cod_cmd              (cod_cmd),
+      .kec_absorb           (kec_absorb),
+      .kec_squeeze          (kec_squeeze),
+      .kec_stop             (kec_stop),
+      .smp_bytes            (smp_bytes),
+      .smp_stop             (smp_stop),
+      .cod_in               (cod_in),
+      .cod_out              (cod_out),
+      .rd0_cmd              (rd0_cmd),
+      .rd1_cmd              (rd1_cmd),
+      .wr0_cmd              (wr0_cmd),
+      .wr1_cmd              (wr1_cmd),
+      .rd0_data             (rd0_data),
+      .rd1_data             (rd1_data),
+      .wr0_data             (wr0_data),
+      .wr1_data             (wr1_data),
+      .dma_abort            (dma_abort),
+      .key                  (key),
+      .drbg_valid           (drbg_valid),
+      .drbg_ready           (drbg_ready),
+      .ctx_start            (ctx_start),
+      .ctx_ready            (ctx_ready),
+      .ctx_free             (ctx_free),
+      .ctx_running          (ctx_running),
+      .ctx_end              (ctx_end),
+      .end_grant            (end_grant),
+      .ctx_status           (ctx_status),
+      .ctx_queue            (ctx_queue),
+      .ctx_job              (ctx_job),
+      .ctx_rd_valid         (ctx_rd_valid),
+      .ctx_rd_ready         (ctx_rd_ready),
+      .ctx_rd_addr          (ctx_rd_addr),
+      .ctx_rd_len           (ctx_rd_len),
+      .ctx_wr_valid         (ctx_wr_valid),
+      .ctx_wr_ready         (ctx_wr_ready),
+      .ctx_wr_addr          (ctx_wr_addr),
+      .ctx_wr_len           (ctx_wr_len),
+      .ctx_want             (ctx_want),
+      .ctx_need             (ctx_need),
+      .ctx_grant            (ctx_grant),
+      .ctx_issue            (ctx_issue),
+      .ctx_release          (ctx_release),
+      .ctx_aborting         (ctx_aborting),
+      .ctx_flush            (ctx_flush),
+      .ctx_units_idle       (ctx_units_idle),
+      .ctx_issue_unit       (ctx_issue_unit),
+      .ctx_unit_cmd         (ctx_unit_cmd),
+      .ctx_sample_cmd       (ctx_sample_cmd),
+      .ctx_issue_entry      (ctx_issue_entry),
+      .ctx_unit_done        (ctx_unit_done),
+      .done_entry           (done_entry),
+      .ctx_key_request      (ctx_key_request),
+      .ctx_key_op           (ctx_key_op),
+      .ctx_key_done         (ctx_key_done),
+      .ctx_key_seed         (ctx_key_seed),
+      .route_busy           (route_busy),
+      .route_dma_valid      (route_dma_valid),
+      .route_dma_ready      (route_dma_ready),
+      .route_dma_data       (route_dma_data),
+      .route_write_valid    (route_write_valid),
+      .route_write_ready    (route_write_ready),
+      .route_write_data     (route_write_data),
+      .route_write_nbytes   (route_write_nbytes),
+      .route_write_last     (route_write_last),
+      .route_codec_out_valid(route_codec_out_valid),
+      .route_codec_out_ready(route_codec_out_ready),
+      .route_codec_in_valid (route_codec_in_valid),
+      .route_codec_in_ready (route_codec_in_ready),
+      .route_codec_in_data  (route_codec_in_data),
+      .route_codec_in_nbytes(route_codec_in_nbytes),
+      .route_codec_in_last  (route_codec_in_last),
+      .route_absorb_valid   (route_absorb_valid),
+      .route_absorb_ready   (route_absorb_ready),
+      .route_absorb_data    (route_absorb_data),
+      .route_absorb_nbytes  (route_absorb_nbytes),
+      .route_absorb_last    (route_absorb_last),
+      .route_squeeze_valid  (route_squeeze_valid),
+      .route_squeeze_ready  (route_squeeze_ready),
+      .route_sample_valid   (route_sample_valid),
+      .route_sample_ready   (route_sample_ready),
+      .route_sample_data    (route_sample_data),
+      .route_sample_nbytes  (route_sample_nbytes),
+      .route_sample_last    (route_sample_last),
+      .route_squeeze_done   (route_squeeze_done),
+      .route_drbg_valid     (route_drbg_valid),
+      .route_drbg_ready     (route_drbg_ready)
+  );
 
 endmodule

@@ -293,8 +293,8 @@ bind dpq_seq dpq_seq_chk u_seq_chk (
     .drbg_ready (drbg_ready),
     .drbg_valid (drbg_valid),
     .kec_stop   (kec_stop),
-    .owner_valid(owner_valid_q),
-    .owner      (owner_q),
+    .owner_valid(u_issue.owner_valid_q),
+    .owner      (u_issue.owner_q),
     .ctx_issue  (ctx_issue),
     .ctx_need   (ctx_need)
 );

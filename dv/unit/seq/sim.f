@@ -11,6 +11,7 @@ rtl/dpq_seed.sv
 rtl/dpq_seq_route.sv
 rtl/dpq_seq_decode.sv
 rtl/dpq_seq_ctx.sv
+rtl/dpq_seq_issue.sv
 rtl/dpq_seq.sv
 rtl/dpq_seq_chk.sv
 rtl/dpq_keccak_pkg.sv

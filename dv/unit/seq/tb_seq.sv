@@ -396,8 +396,9 @@ module tb_seq;
     if (cycle >= wave_from && cycle < wave_to) begin
       $display("   run %b %b count %0d %0d own %b %b rel %b tags %b cmdv %b",
                u_seq.g_ctx[0].u_route.run_q, u_seq.g_ctx[1].u_route.run_q,
-               u_seq.g_ctx[0].u_route.count_q, u_seq.g_ctx[1].u_route.count_q, u_seq.owner_valid_q,
-               u_seq.owner_q, u_seq.release_q, u_seq.tag_valid_q, u_seq.cmd_valid_q);
+               u_seq.g_ctx[0].u_route.count_q, u_seq.g_ctx[1].u_route.count_q,
+               u_seq.u_issue.owner_valid_q, u_seq.u_issue.owner_q, u_seq.u_issue.release_q,
+               u_seq.u_issue.tag_valid_q, u_seq.u_issue.cmd_valid_q);
       $display("%0d abs %b%b sq %b%b smp %b%b stop %b ph %0d act %b ol %0d", cycle,
                kec_absorb.valid, kec_absorb.ready, kec_squeeze.valid, kec_squeeze.ready,
                smp_bytes.valid, smp_bytes.ready, smp_stop, u_keccak.phase_q, u_keccak.active_q,
@@ -458,8 +459,8 @@ module tb_seq;
           u_seq.g_ctx[0].u_ctx.ir_q.parts, u_seq.g_ctx[0].u_ctx.entry_free, u_seq.route_space[0],
           u_seq.g_ctx[0].u_ctx.ir_q.unit_set, u_seq.ctx_grant[0], u_seq.ctx_want[0]);
       $display("owner_valid %b owner %b release %b port_free %b usable %b cmd_valid %b",
-               u_seq.owner_valid_q, u_seq.owner_q, u_seq.release_q, u_seq.port_free,
-               u_seq.usable[0], u_seq.cmd_valid_q);
+               u_seq.u_issue.owner_valid_q, u_seq.u_issue.owner_q, u_seq.u_issue.release_q,
+               u_seq.u_issue.port_free, u_seq.u_issue.usable[0], u_seq.u_issue.cmd_valid_q);
       $display("entries %h run %b count %0d", u_seq.g_ctx[0].u_ctx.entry_parts_q,
                u_seq.g_ctx[0].u_route.run_q, u_seq.g_ctx[0].u_route.count_q);
     end
