@@ -55,10 +55,10 @@ synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/constraints.sdc $(BUILD)/synth
 
 # layout unit by unit: the whole design is past the 40,000 cells a layout run may take, and so is
-# the sequencer, which goes as its context, seed store and stream router
+# the sequencer, which goes as its context, seed store, stream router and issue logic
 .PHONY: pnr
 PNR_UNITS := dpq_codec dpq_keystore dpq_sampler dpq_regs dpq_cpl dpq_keccak dpq_poly \
-	dpq_dma_rd dpq_dma_wr dpq_sched dpq_spad dpq_seq_ctx dpq_seed dpq_seq_route
+	dpq_dma_rd dpq_dma_wr dpq_sched dpq_spad dpq_seq_ctx dpq_seed dpq_seq_route dpq_seq_issue
 PNR_PARAMS_dpq_seed := WRITE_PORTS=5
 PNR_JOBS := 2
 PNR_CORES := 2
