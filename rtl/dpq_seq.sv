@@ -90,6 +90,8 @@ module dpq_seq
   logic       [NUM_CTX-1:0]                                   ctx_key_done;
   logic       [NUM_CTX-1:0][         KEY_W-1:0]               ctx_key_seed;
   job_t       [NUM_CTX-1:0]                                   ctx_job;
+  logic       [NUM_CTX-1:0][    KEY_SLOT_W-1:0]               ctx_slot;
+  logic       [NUM_CTX-1:0][         GEN_W-1:0]               ctx_slot_gen;
   logic       [NUM_CTX-1:0][ COMMAND_UNITS-1:0][ ENTRY_W-1:0] done_entry;
 
   // route signals
@@ -109,9 +111,11 @@ module dpq_seq
   logic       [NUM_CTX-1:0][       SOURCES-1:0][STREAM_W-1:0] route_seed_write_data;
   logic       [NUM_CTX-1:0]                                   route_dma_valid;
   logic       [NUM_CTX-1:0]                                   route_dma_ready;
+  logic       [NUM_CTX-1:0]                                   dma_ready;
   logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_dma_data;
   logic       [NUM_CTX-1:0]                                   route_write_valid;
   logic       [NUM_CTX-1:0]                                   route_write_ready;
+  logic       [NUM_CTX-1:0]                                   write_valid;
   logic       [NUM_CTX-1:0][      STREAM_W-1:0]               route_write_data;
   logic       [NUM_CTX-1:0][STREAM_BYTES_W-1:0]               route_write_nbytes;
   logic       [NUM_CTX-1:0]                                   route_write_last;
@@ -205,6 +209,9 @@ module dpq_seq
         .key_done       (ctx_key_done[c]),
         .key_status     (key.rsp_status)
     );
+
+    assign ctx_slot[c] = ctx_job[c].slot;
+    assign ctx_slot_gen[c] = ctx_job[c].slot_gen;
 
     dpq_stream_if seed_stream ();
 
@@ -301,58 +308,98 @@ module dpq_seq
 
   end
 
+  // wiring of the per-context ports
+  assign job.ctx_free = ctx_free;
+  assign dma_abort = ctx_flush;
+
+  assign rd0_cmd.valid = ctx_rd_valid[0];
+  assign rd0_cmd.addr = ctx_rd_addr[0];
+  assign rd0_cmd.len = ctx_rd_len[0];
+  assign rd0_cmd.queue = ctx_queue[0];
+  assign ctx_rd_ready[0] = rd0_cmd.ready;
+  assign rd1_cmd.valid = ctx_rd_valid[1];
+  assign rd1_cmd.addr = ctx_rd_addr[1];
+  assign rd1_cmd.len = ctx_rd_len[1];
+  assign rd1_cmd.queue = ctx_queue[1];
+  assign ctx_rd_ready[1] = rd1_cmd.ready;
+  assign wr0_cmd.valid = ctx_wr_valid[0];
+  assign wr0_cmd.addr = ctx_wr_addr[0];
+  assign wr0_cmd.len = ctx_wr_len[0];
+  assign wr0_cmd.queue = ctx_queue[0];
+  assign ctx_wr_ready[0] = wr0_cmd.ready;
+  assign wr1_cmd.valid = ctx_wr_valid[1];
+  assign wr1_cmd.addr = ctx_wr_addr[1];
+  assign wr1_cmd.len = ctx_wr_len[1];
+  assign wr1_cmd.queue = ctx_queue[1];
+  assign ctx_wr_ready[1] = wr1_cmd.ready;
+
+  assign route_dma_valid[0] = rd0_data.valid;
+  assign route_dma_data[0] = rd0_data.data;
+  assign rd0_data.ready = dma_ready[0];
+  assign route_dma_valid[1] = rd1_data.valid;
+  assign route_dma_data[1] = rd1_data.data;
+  assign rd1_data.ready = dma_ready[1];
+
+  assign wr0_data.valid = write_valid[0];
+  assign wr0_data.data = route_write_data[0];
+  assign wr0_data.nbytes = route_write_nbytes[0];
+  assign wr0_data.last = route_write_last[0];
+  assign route_write_ready[0] = wr0_data.ready;
+  assign wr1_data.valid = write_valid[1];
+  assign wr1_data.data = route_write_data[1];
+  assign wr1_data.nbytes = route_write_nbytes[1];
+  assign wr1_data.last = route_write_last[1];
+  assign route_write_ready[1] = wr1_data.ready;
+
   // issue, arbitration and the shared ports
   dpq_seq_issue u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .job                  (job),
+      .job_valid            (job.valid),
+      .job_ctx              (job.ctx),
+      .init_done            (job.init_done),
+      .end_valid            (job.end_valid),
+      .end_ctx              (job.end_ctx),
+      .end_status           (job.end_status),
       .kec_cmd              (kec_cmd),
       .smp_cmd              (smp_cmd),
       .poly_cmd             (poly_cmd),
       .cod_cmd              (cod_cmd),
       .kec_absorb           (kec_absorb),
-      .kec_squeeze          (kec_squeeze),
+      .squeeze_valid        (kec_squeeze.valid),
+      .squeeze_ready        (kec_squeeze.ready),
       .kec_stop             (kec_stop),
       .smp_bytes            (smp_bytes),
       .smp_stop             (smp_stop),
       .cod_in               (cod_in),
-      .cod_out              (cod_out),
-      .rd0_cmd              (rd0_cmd),
-      .rd1_cmd              (rd1_cmd),
-      .wr0_cmd              (wr0_cmd),
-      .wr1_cmd              (wr1_cmd),
-      .rd0_data             (rd0_data),
-      .rd1_data             (rd1_data),
-      .wr0_data             (wr0_data),
-      .wr1_data             (wr1_data),
-      .dma_abort            (dma_abort),
-      .key                  (key),
+      .codec_out_valid      (cod_out.valid),
+      .codec_out_ready      (cod_out.ready),
       .drbg_valid           (drbg_valid),
       .drbg_ready           (drbg_ready),
+      .key_req_valid        (key.req_valid),
+      .key_req_ready        (key.req_ready),
+      .key_req_op           (key.req_op),
+      .key_req_slot         (key.req_slot),
+      .key_req_queue        (key.req_queue),
+      .key_req_gen          (key.req_gen),
+      .key_req_need_full    (key.req_need_full),
+      .key_req_data         (key.req_data),
+      .key_rsp_valid        (key.rsp_valid),
       .ctx_start            (ctx_start),
       .ctx_ready            (ctx_ready),
-      .ctx_free             (ctx_free),
       .ctx_running          (ctx_running),
       .ctx_end              (ctx_end),
       .end_grant            (end_grant),
       .ctx_status           (ctx_status),
       .ctx_queue            (ctx_queue),
-      .ctx_job              (ctx_job),
-      .ctx_rd_valid         (ctx_rd_valid),
-      .ctx_rd_ready         (ctx_rd_ready),
-      .ctx_rd_addr          (ctx_rd_addr),
-      .ctx_rd_len           (ctx_rd_len),
-      .ctx_wr_valid         (ctx_wr_valid),
-      .ctx_wr_ready         (ctx_wr_ready),
-      .ctx_wr_addr          (ctx_wr_addr),
-      .ctx_wr_len           (ctx_wr_len),
+      .ctx_slot             (ctx_slot),
+      .ctx_slot_gen         (ctx_slot_gen),
       .ctx_want             (ctx_want),
       .ctx_need             (ctx_need),
       .ctx_grant            (ctx_grant),
       .ctx_issue            (ctx_issue),
       .ctx_release          (ctx_release),
       .ctx_aborting         (ctx_aborting),
-      .ctx_flush            (ctx_flush),
       .ctx_units_idle       (ctx_units_idle),
       .ctx_issue_unit       (ctx_issue_unit),
       .ctx_unit_cmd         (ctx_unit_cmd),
@@ -365,14 +412,10 @@ module dpq_seq
       .ctx_key_done         (ctx_key_done),
       .ctx_key_seed         (ctx_key_seed),
       .route_busy           (route_busy),
-      .route_dma_valid      (route_dma_valid),
       .route_dma_ready      (route_dma_ready),
-      .route_dma_data       (route_dma_data),
+      .dma_ready            (dma_ready),
       .route_write_valid    (route_write_valid),
-      .route_write_ready    (route_write_ready),
-      .route_write_data     (route_write_data),
-      .route_write_nbytes   (route_write_nbytes),
-      .route_write_last     (route_write_last),
+      .write_valid          (write_valid),
       .route_codec_out_valid(route_codec_out_valid),
       .route_codec_out_ready(route_codec_out_ready),
       .route_codec_in_valid (route_codec_in_valid),

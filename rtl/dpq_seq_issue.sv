@@ -5,79 +5,76 @@ module dpq_seq_issue
     input logic clk,
     input logic rst_n,
 
-    // engine side
-           dpq_job_if.seq                  job,
-           dpq_cmd_if.seq                  kec_cmd,
-           dpq_cmd_if.seq                  smp_cmd,
-           dpq_cmd_if.seq                  poly_cmd,
-           dpq_cmd_if.seq                  cod_cmd,
-           dpq_stream_if.src               kec_absorb,
-           dpq_stream_if.snk               kec_squeeze,
-    output logic                           kec_stop,
-           dpq_stream_if.src               smp_bytes,
-    input  logic                           smp_stop,
-           dpq_stream_if.src               cod_in,
-           dpq_stream_if.snk               cod_out,
-           dpq_dmacmd_if.req               rd0_cmd,
-           dpq_dmacmd_if.req               rd1_cmd,
-           dpq_dmacmd_if.req               wr0_cmd,
-           dpq_dmacmd_if.req               wr1_cmd,
-           dpq_stream_if.snk               rd0_data,
-           dpq_stream_if.snk               rd1_data,
-           dpq_stream_if.src               wr0_data,
-           dpq_stream_if.src               wr1_data,
-    output logic             [NUM_CTX-1:0] dma_abort,
-           dpq_key_if.client               key,
-    input  logic                           drbg_valid,
-    output logic                           drbg_ready,
+    // job hand-off
+    input  logic    job_valid,
+    input  logic    job_ctx,
+    output logic    init_done,
+    output logic    end_valid,
+    output logic    end_ctx,
+    output status_e end_status,
+
+    // unit commands and shared streams
+           dpq_cmd_if.seq    kec_cmd,
+           dpq_cmd_if.seq    smp_cmd,
+           dpq_cmd_if.seq    poly_cmd,
+           dpq_cmd_if.seq    cod_cmd,
+           dpq_stream_if.src kec_absorb,
+    input  logic             squeeze_valid,
+    output logic             squeeze_ready,
+    output logic             kec_stop,
+           dpq_stream_if.src smp_bytes,
+    input  logic             smp_stop,
+           dpq_stream_if.src cod_in,
+    input  logic             codec_out_valid,
+    output logic             codec_out_ready,
+    input  logic             drbg_valid,
+    output logic             drbg_ready,
+
+    // key store requests
+    output logic                     key_req_valid,
+    input  logic                     key_req_ready,
+    output key_op_e                  key_req_op,
+    output logic    [KEY_SLOT_W-1:0] key_req_slot,
+    output logic    [   QUEUE_W-1:0] key_req_queue,
+    output logic    [     GEN_W-1:0] key_req_gen,
+    output logic                     key_req_need_full,
+    output logic    [     KEY_W-1:0] key_req_data,
+    input  logic                     key_rsp_valid,
 
     // contexts
-    output logic    [NUM_CTX-1:0]                            ctx_start,
-    input  logic    [NUM_CTX-1:0]                            ctx_ready,
-    input  logic    [NUM_CTX-1:0]                            ctx_free,
-    input  logic    [NUM_CTX-1:0]                            ctx_running,
-    input  logic    [NUM_CTX-1:0]                            ctx_end,
-    output logic    [NUM_CTX-1:0]                            end_grant,
-    input  status_e [NUM_CTX-1:0]                            ctx_status,
-    input  logic    [NUM_CTX-1:0][ QUEUE_W-1:0]              ctx_queue,
-    input  job_t    [NUM_CTX-1:0]                            ctx_job,
-    input  logic    [NUM_CTX-1:0]                            ctx_rd_valid,
-    output logic    [NUM_CTX-1:0]                            ctx_rd_ready,
-    input  logic    [NUM_CTX-1:0][  ADDR_W-1:0]              ctx_rd_addr,
-    input  logic    [NUM_CTX-1:0][   LEN_W-1:0]              ctx_rd_len,
-    input  logic    [NUM_CTX-1:0]                            ctx_wr_valid,
-    output logic    [NUM_CTX-1:0]                            ctx_wr_ready,
-    input  logic    [NUM_CTX-1:0][  ADDR_W-1:0]              ctx_wr_addr,
-    input  logic    [NUM_CTX-1:0][   LEN_W-1:0]              ctx_wr_len,
-    input  logic    [NUM_CTX-1:0]                            ctx_want,
-    input  logic    [NUM_CTX-1:0][   UNITS-1:0]              ctx_need,
-    output logic    [NUM_CTX-1:0]                            ctx_grant,
-    input  logic    [NUM_CTX-1:0]                            ctx_issue,
-    input  logic    [NUM_CTX-1:0]                            ctx_release,
-    input  logic    [NUM_CTX-1:0]                            ctx_aborting,
-    input  logic    [NUM_CTX-1:0]                            ctx_flush,
-    output logic    [NUM_CTX-1:0]                            ctx_units_idle,
-    input  logic    [NUM_CTX-1:0][UNIT_CODEC:0]              ctx_issue_unit,
-    input  cmd_t    [NUM_CTX-1:0]                            ctx_unit_cmd,
-    input  cmd_t    [NUM_CTX-1:0]                            ctx_sample_cmd,
-    input  logic    [NUM_CTX-1:0][ ENTRY_W-1:0]              ctx_issue_entry,
-    output logic    [NUM_CTX-1:0][UNIT_CODEC:0]              ctx_unit_done,
-    output logic    [NUM_CTX-1:0][UNIT_CODEC:0][ENTRY_W-1:0] done_entry,
-    input  logic    [NUM_CTX-1:0]                            ctx_key_request,
-    input  key_op_e [NUM_CTX-1:0]                            ctx_key_op,
-    output logic    [NUM_CTX-1:0]                            ctx_key_done,
-    input  logic    [NUM_CTX-1:0][   KEY_W-1:0]              ctx_key_seed,
+    output logic    [NUM_CTX-1:0]                              ctx_start,
+    input  logic    [NUM_CTX-1:0]                              ctx_ready,
+    input  logic    [NUM_CTX-1:0]                              ctx_running,
+    input  logic    [NUM_CTX-1:0]                              ctx_end,
+    output logic    [NUM_CTX-1:0]                              end_grant,
+    input  status_e [NUM_CTX-1:0]                              ctx_status,
+    input  logic    [NUM_CTX-1:0][   QUEUE_W-1:0]              ctx_queue,
+    input  logic    [NUM_CTX-1:0][KEY_SLOT_W-1:0]              ctx_slot,
+    input  logic    [NUM_CTX-1:0][     GEN_W-1:0]              ctx_slot_gen,
+    input  logic    [NUM_CTX-1:0]                              ctx_want,
+    input  logic    [NUM_CTX-1:0][     UNITS-1:0]              ctx_need,
+    output logic    [NUM_CTX-1:0]                              ctx_grant,
+    input  logic    [NUM_CTX-1:0]                              ctx_issue,
+    input  logic    [NUM_CTX-1:0]                              ctx_release,
+    input  logic    [NUM_CTX-1:0]                              ctx_aborting,
+    output logic    [NUM_CTX-1:0]                              ctx_units_idle,
+    input  logic    [NUM_CTX-1:0][  UNIT_CODEC:0]              ctx_issue_unit,
+    input  cmd_t    [NUM_CTX-1:0]                              ctx_unit_cmd,
+    input  cmd_t    [NUM_CTX-1:0]                              ctx_sample_cmd,
+    input  logic    [NUM_CTX-1:0][   ENTRY_W-1:0]              ctx_issue_entry,
+    output logic    [NUM_CTX-1:0][  UNIT_CODEC:0]              ctx_unit_done,
+    output logic    [NUM_CTX-1:0][  UNIT_CODEC:0][ENTRY_W-1:0] done_entry,
+    input  logic    [NUM_CTX-1:0]                              ctx_key_request,
+    input  key_op_e [NUM_CTX-1:0]                              ctx_key_op,
+    output logic    [NUM_CTX-1:0]                              ctx_key_done,
+    input  logic    [NUM_CTX-1:0][     KEY_W-1:0]              ctx_key_seed,
 
     // stream routers
     input  logic [NUM_CTX-1:0][         UNITS-1:0] route_busy,
-    output logic [NUM_CTX-1:0]                     route_dma_valid,
     input  logic [NUM_CTX-1:0]                     route_dma_ready,
-    output logic [NUM_CTX-1:0][      STREAM_W-1:0] route_dma_data,
+    output logic [NUM_CTX-1:0]                     dma_ready,
     input  logic [NUM_CTX-1:0]                     route_write_valid,
-    output logic [NUM_CTX-1:0]                     route_write_ready,
-    input  logic [NUM_CTX-1:0][      STREAM_W-1:0] route_write_data,
-    input  logic [NUM_CTX-1:0][STREAM_BYTES_W-1:0] route_write_nbytes,
-    input  logic [NUM_CTX-1:0]                     route_write_last,
+    output logic [NUM_CTX-1:0]                     write_valid,
     output logic [NUM_CTX-1:0]                     route_codec_out_valid,
     input  logic [NUM_CTX-1:0]                     route_codec_out_ready,
     input  logic [NUM_CTX-1:0]                     route_codec_in_valid,
@@ -153,31 +150,30 @@ module dpq_seq_issue
   logic                                                   end_turn_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
-    assign ctx_start[c] = job.valid && job.ctx == 1'(c);
+    assign ctx_start[c] = job_valid && job_ctx == 1'(c);
 
     assign owns_keccak[c] = owner_valid_q[UNIT_KECCAK] && owner_q[UNIT_KECCAK] == 1'(c);
     assign owns_sampler[c] = owner_valid_q[UNIT_SAMPLER] && owner_q[UNIT_SAMPLER] == 1'(c);
     assign owns_codec[c] = owner_valid_q[UNIT_CODEC] && owner_q[UNIT_CODEC] == 1'(c);
     assign owns_drbg[c] = owner_valid_q[UNIT_DRBG] && owner_q[UNIT_DRBG] == 1'(c);
 
-    assign route_codec_out_valid[c] = cod_out.valid && owns_codec[c];
+    assign route_codec_out_valid[c] = codec_out_valid && owns_codec[c];
     assign route_codec_in_ready[c] = cod_in.ready && owns_codec[c];
     assign route_absorb_ready[c] = kec_absorb.ready && owns_keccak[c];
-    assign route_squeeze_valid[c] = kec_squeeze.valid && owns_keccak[c];
+    assign route_squeeze_valid[c] = squeeze_valid && owns_keccak[c];
     assign route_sample_ready[c] = smp_bytes.ready && owns_sampler[c];
     assign route_squeeze_done[c] = kec_cmd.done && owns_keccak[c];
     assign route_drbg_valid[c] = drbg_valid && owns_drbg[c];
 
-    assign ctx_key_done[c] = key.rsp_valid && key_wait_q && key_ctx_q == 1'(c);
+    assign ctx_key_done[c] = key_rsp_valid && key_wait_q && key_ctx_q == 1'(c);
     assign end_grant[c] = ctx_end[c] && (!ctx_end[1-c] || end_turn_q == 1'(c));
   end
 
   // job hand-off
-  assign job.ctx_free = ctx_free;
-  assign job.init_done = rst_n && (&ctx_ready);
-  assign job.end_valid = |end_grant;
-  assign job.end_ctx = end_grant[1];
-  assign job.end_status = end_grant[1] ? ctx_status[1] : ctx_status[0];
+  assign init_done = rst_n && (&ctx_ready);
+  assign end_valid = |end_grant;
+  assign end_ctx = end_grant[1];
+  assign end_status = end_grant[1] ? ctx_status[1] : ctx_status[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,47 +183,9 @@ module dpq_seq_issue
     end
   end
 
-  // per-context dma
-  assign rd0_cmd.valid = ctx_rd_valid[0];
-  assign rd0_cmd.addr = ctx_rd_addr[0];
-  assign rd0_cmd.len = ctx_rd_len[0];
-  assign rd0_cmd.queue = ctx_queue[0];
-  assign ctx_rd_ready[0] = rd0_cmd.ready;
-  assign rd1_cmd.valid = ctx_rd_valid[1];
-  assign rd1_cmd.addr = ctx_rd_addr[1];
-  assign rd1_cmd.len = ctx_rd_len[1];
-  assign rd1_cmd.queue = ctx_queue[1];
-  assign ctx_rd_ready[1] = rd1_cmd.ready;
-  assign wr0_cmd.valid = ctx_wr_valid[0];
-  assign wr0_cmd.addr = ctx_wr_addr[0];
-  assign wr0_cmd.len = ctx_wr_len[0];
-  assign wr0_cmd.queue = ctx_queue[0];
-  assign ctx_wr_ready[0] = wr0_cmd.ready;
-  assign wr1_cmd.valid = ctx_wr_valid[1];
-  assign wr1_cmd.addr = ctx_wr_addr[1];
-  assign wr1_cmd.len = ctx_wr_len[1];
-  assign wr1_cmd.queue = ctx_queue[1];
-  assign ctx_wr_ready[1] = wr1_cmd.ready;
-
-  assign route_dma_valid[0] = rd0_data.valid;
-  assign route_dma_data[0] = rd0_data.data;
-  assign rd0_data.ready = rst_n && route_dma_ready[0];
-  assign route_dma_valid[1] = rd1_data.valid;
-  assign route_dma_data[1] = rd1_data.data;
-  assign rd1_data.ready = rst_n && route_dma_ready[1];
-
-  assign wr0_data.valid = rst_n && route_write_valid[0];
-  assign wr0_data.data = route_write_data[0];
-  assign wr0_data.nbytes = route_write_nbytes[0];
-  assign wr0_data.last = route_write_last[0];
-  assign route_write_ready[0] = wr0_data.ready;
-  assign wr1_data.valid = rst_n && route_write_valid[1];
-  assign wr1_data.data = route_write_data[1];
-  assign wr1_data.nbytes = route_write_nbytes[1];
-  assign wr1_data.last = route_write_last[1];
-  assign route_write_ready[1] = wr1_data.ready;
-
-  assign dma_abort = ctx_flush;
+  // dma streams are held off in reset
+  assign dma_ready   = {NUM_CTX{rst_n}} & route_dma_ready;
+  assign write_valid = {NUM_CTX{rst_n}} & route_write_valid;
 
   // shared streams follow the unit's owner
   always_comb begin
@@ -242,13 +200,13 @@ module dpq_seq_issue
     kec_absorb.data = route_absorb_data[absorb_ctx];
     kec_absorb.nbytes = route_absorb_nbytes[absorb_ctx];
     kec_absorb.last = route_absorb_last[absorb_ctx];
-    kec_squeeze.ready = rst_n && owner_valid_q[UNIT_KECCAK] && route_squeeze_ready[absorb_ctx];
+    squeeze_ready = rst_n && owner_valid_q[UNIT_KECCAK] && route_squeeze_ready[absorb_ctx];
 
     cod_in.valid = rst_n && owner_valid_q[UNIT_CODEC] && route_codec_in_valid[codec_ctx];
     cod_in.data = route_codec_in_data[codec_ctx];
     cod_in.nbytes = route_codec_in_nbytes[codec_ctx];
     cod_in.last = route_codec_in_last[codec_ctx];
-    cod_out.ready = rst_n && owner_valid_q[UNIT_CODEC] && route_codec_out_ready[codec_ctx];
+    codec_out_ready = rst_n && owner_valid_q[UNIT_CODEC] && route_codec_out_ready[codec_ctx];
 
     smp_bytes.valid = rst_n && owner_valid_q[UNIT_SAMPLER] && route_sample_valid[sample_ctx];
     smp_bytes.data = route_sample_data[sample_ctx];
@@ -430,13 +388,13 @@ module dpq_seq_issue
   end
 
   // key store port, one request at a time
-  assign key.req_valid = rst_n && key_valid_q;
-  assign key.req_op = key_op_q;
-  assign key.req_slot = key_slot_q;
-  assign key.req_queue = key_queue_q;
-  assign key.req_gen = key_gen_q;
-  assign key.req_need_full = key_op_q == KEY_READ;
-  assign key.req_data = key_data_q;
+  assign key_req_valid = rst_n && key_valid_q;
+  assign key_req_op = key_op_q;
+  assign key_req_slot = key_slot_q;
+  assign key_req_queue = key_queue_q;
+  assign key_req_gen = key_gen_q;
+  assign key_req_need_full = key_op_q == KEY_READ;
+  assign key_req_data = key_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,20 +407,20 @@ module dpq_seq_issue
       key_gen_q <= '0;
       key_data_q <= '0;
     end else begin
-      if (key_valid_q && key.req_ready) begin
+      if (key_valid_q && key_req_ready) begin
         key_valid_q <= 1'b0;
         key_wait_q  <= 1'b1;
         key_data_q  <= '0;
       end
-      if (key_wait_q && key.rsp_valid) key_wait_q <= 1'b0;
+      if (key_wait_q && key_rsp_valid) key_wait_q <= 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_key_request[c]) begin
           key_valid_q <= 1'b1;
           key_ctx_q <= 1'(c);
           key_op_q <= ctx_key_op[c];
-          key_slot_q <= ctx_job[c].slot;
-          key_queue_q <= ctx_job[c].queue;
-          key_gen_q <= ctx_job[c].slot_gen;
+          key_slot_q <= ctx_slot[c];
+          key_queue_q <= ctx_queue[c];
+          key_gen_q <= ctx_slot_gen[c];
           key_data_q <= (ctx_key_op[c] == KEY_COMMIT) ? ctx_key_seed[c] : '0;
         end
       end
