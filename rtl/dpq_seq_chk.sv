@@ -23,7 +23,14 @@ module dpq_seq_chk
     input logic             [  UNITS-1:0]            owner_valid,
     input logic             [  UNITS-1:0]            owner,
     input logic             [NUM_CTX-1:0]            ctx_issue,
-    input logic             [NUM_CTX-1:0][UNITS-1:0] ctx_need
+    input logic             [NUM_CTX-1:0][UNITS-1:0] ctx_need,
+    input logic                                      key_req_valid,
+    input logic                                      key_req_ready,
+    input logic             [NUM_CTX-1:0]            ctx_running,
+    input logic             [NUM_CTX-1:0]            ctx_aborting,
+    input logic             [NUM_CTX-1:0]            ctx_in_run,
+    input logic             [NUM_CTX-1:0]            ctx_in_finish,
+    input logic             [NUM_CTX-1:0]            ctx_stalled
 );
 
   localparam int unsigned COMMAND_UNITS = UNIT_CODEC + 1;
@@ -107,6 +114,11 @@ module dpq_seq_chk
   logic    [COMMAND_UNITS-1:0][DEPTH-1:0] live_valid_q;
   logic    [COMMAND_UNITS-1:0]            hazard;
   logic    [COMMAND_UNITS-1:0]            mixed;
+  logic    [      NUM_CTX-1:0]            aborting_q;
+  logic    [      NUM_CTX-1:0]            abort_start;
+  logic    [      NUM_CTX-1:0]            serving;
+  logic    [COMMAND_UNITS-1:0]            fire;
+  logic    [COMMAND_UNITS-1:0]            cut;
 
   assign valid = {cod_cmd.valid, poly_cmd.valid, smp_cmd.valid, kec_cmd.valid};
   assign ready = {cod_cmd.ready, poly_cmd.ready, smp_cmd.ready, kec_cmd.ready};
@@ -147,8 +159,10 @@ module dpq_seq_chk
     if (!rst_n) begin
       held_q <= '0;
       live_valid_q <= '0;
+      aborting_q <= '0;
     end else begin
       held_q <= valid & ~ready;
+      aborting_q <= ctx_aborting;
       for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
         logic [DEPTH-1:0] next;
         next = live_valid_q[unit];
@@ -273,29 +287,118 @@ module dpq_seq_chk
   ))
   else $error("context 1 write stream changed while waiting");
 
+  // scenarios
+  assign abort_start = ctx_aborting & ~aborting_q;
+  assign fire = valid & ready;
+
+  always_comb begin
+    serving = '0;
+    for (int unit = 0; unit < COMMAND_UNITS; unit++) begin
+      cut[unit] = live_valid_q[unit][0] && abort_start[live_q[unit][0].ctx];
+      if (live_valid_q[unit][0]) serving[live_q[unit][0].ctx] = 1'b1;
+    end
+  end
+
+  // every command port serves both contexts
+  c_keccak_ctx0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b0);
+  c_keccak_ctx1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b1);
+  c_sampler_ctx0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b0);
+  c_sampler_ctx1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b1);
+  c_poly_ctx0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b0);
+  c_poly_ctx1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b1);
+  c_codec_ctx0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b0);
+  c_codec_ctx1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b1);
+  c_drbg_ctx0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b0);
+  c_drbg_ctx1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b1);
+  c_key_request :
+  cover property (@(posedge clk) disable iff (!rst_n) key_req_valid && key_req_ready);
+
+  // aborts in each phase, and the commands they cut off
+  c_abort_running :
+  cover property (@(posedge clk) disable iff (!rst_n) (abort_start & $past(ctx_in_run)) != '0);
+  c_abort_finishing :
+  cover property (@(posedge clk) disable iff (!rst_n) (abort_start & $past(ctx_in_finish)) != '0);
+  c_abort_cuts_keccak :
+  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_KECCAK]);
+  c_abort_cuts_sampler :
+  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_SAMPLER]);
+  c_abort_cuts_poly :
+  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_POLY]);
+  c_abort_cuts_codec :
+  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_CODEC]);
+  c_abort_cuts_drbg_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      owner_valid[UNIT_DRBG] && abort_start[owner[UNIT_DRBG]] && !drbg_valid);
+
+  // two jobs at once
+  c_both_running :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_running == '1);
+  c_both_served :
+  cover property (@(posedge clk) disable iff (!rst_n) serving == '1);
+
+  // issue held back by the scoreboard
+  c_scoreboard_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) (ctx_in_run & ctx_stalled) != '0);
+
 endmodule
 
 bind dpq_seq dpq_seq_chk u_seq_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .job        (job),
-    .kec_cmd    (kec_cmd),
-    .smp_cmd    (smp_cmd),
-    .poly_cmd   (poly_cmd),
-    .cod_cmd    (cod_cmd),
-    .kec_absorb (kec_absorb),
-    .smp_bytes  (smp_bytes),
-    .cod_in     (cod_in),
-    .wr0_data   (wr0_data),
-    .wr1_data   (wr1_data),
-    .wr_idle    (wr_idle),
-    .dma_abort  (dma_abort),
-    .drbg_ready (drbg_ready),
-    .drbg_valid (drbg_valid),
-    .kec_stop   (kec_stop),
+    .clk(clk),
+    .rst_n(rst_n),
+    .job(job),
+    .kec_cmd(kec_cmd),
+    .smp_cmd(smp_cmd),
+    .poly_cmd(poly_cmd),
+    .cod_cmd(cod_cmd),
+    .kec_absorb(kec_absorb),
+    .smp_bytes(smp_bytes),
+    .cod_in(cod_in),
+    .wr0_data(wr0_data),
+    .wr1_data(wr1_data),
+    .wr_idle(wr_idle),
+    .dma_abort(dma_abort),
+    .drbg_ready(drbg_ready),
+    .drbg_valid(drbg_valid),
+    .kec_stop(kec_stop),
     .owner_valid(u_issue.owner_valid_q),
-    .owner      (u_issue.owner_q),
-    .ctx_issue  (ctx_issue),
-    .ctx_need   (ctx_need)
+    .owner(u_issue.owner_q),
+    .ctx_issue(ctx_issue),
+    .ctx_need(ctx_need),
+    .key_req_valid(key.req_valid),
+    .key_req_ready(key.req_ready),
+    .ctx_running(ctx_running),
+    .ctx_aborting(ctx_aborting),
+    .ctx_in_run({
+      g_ctx[1].u_ctx.phase_q == g_ctx[1].u_ctx.PHASE_RUN,
+      g_ctx[0].u_ctx.phase_q == g_ctx[0].u_ctx.PHASE_RUN
+    }),
+    .ctx_in_finish({
+      g_ctx[1].u_ctx.phase_q == g_ctx[1].u_ctx.PHASE_FINISH,
+      g_ctx[0].u_ctx.phase_q == g_ctx[0].u_ctx.PHASE_FINISH
+    }),
+    .ctx_stalled({
+      g_ctx[1].u_ctx.ir_valid_q && g_ctx[1].u_ctx.ir_q.run && g_ctx[1].u_ctx.hazard,
+      g_ctx[0].u_ctx.ir_valid_q && g_ctx[0].u_ctx.ir_q.run && g_ctx[0].u_ctx.hazard
+    })
 );
 `endif
