@@ -73,7 +73,7 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 2,764 of 2,790 (99.1%)
      - 1,199 of 1,222 (98.1%)
 
-Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler and scheduler units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry none.
+Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler, scheduler and sequencer units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit, deficit counters and scratchpad carry none.
 
 Exclusions
 ~~~~~~~~~~
