@@ -36,4 +36,5 @@ Weaknesses
 - The RAM wrappers have no unit testbench of their own. They are exercised through the scratchpad, DMA and key store tests, and their masked write is not covered.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit, deficit counters and scratchpad carry no cover properties.
+- Verilator merges the instances of a cover property written inside a generate loop into one coverage point, so ``make coverage`` would count such a cover as reached when any one instance is. No checker has one now. The sequencer's checker writes out each unit and context for this reason.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.

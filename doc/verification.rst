@@ -89,8 +89,6 @@ Points that no test can reach are listed in ``dv/coverage_exclusions.txt``, each
      - They build the microcode tables while the design is elaborated and never run during simulation.
    * - ``dpq_seq_ctx``, the ``default`` arm of the phase register
      - The register is reset and only loaded with its seven named states, so its eighth encoding cannot occur.
-   * - ``dpq_codec``, the ``default`` arm of the command decode
-     - The command carries only the four codec operations, and the sequencer issues no other.
 
 Formal proofs
 -------------
