@@ -34,8 +34,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - Lines
      - Branches
    * - codec
-     - 265 of 265 (100.0%)
-     - 125 of 125 (100.0%)
+     - 266 of 266 (100.0%)
+     - 126 of 126 (100.0%)
    * - cpl
      - 112 of 112 (100.0%)
      - 51 of 51 (100.0%)
@@ -70,8 +70,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 8 of 8 (100.0%)
      - 5 of 6 (83.3%)
    * - Total
-     - 2,764 of 2,790 (99.1%)
-     - 1,199 of 1,222 (98.1%)
+     - 2,765 of 2,791 (99.1%)
+     - 1,200 of 1,223 (98.1%)
 
 Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler, scheduler and sequencer units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit, deficit counters and scratchpad carry none.
 
