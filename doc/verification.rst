@@ -34,8 +34,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - Lines
      - Branches
    * - codec
-     - 265 of 265 (100.0%)
-     - 125 of 125 (100.0%)
+     - 266 of 266 (100.0%)
+     - 126 of 126 (100.0%)
    * - cpl
      - 112 of 112 (100.0%)
      - 51 of 51 (100.0%)
@@ -70,10 +70,10 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 8 of 8 (100.0%)
      - 5 of 6 (83.3%)
    * - Total
-     - 2,764 of 2,790 (99.1%)
-     - 1,199 of 1,222 (98.1%)
+     - 2,765 of 2,791 (99.1%)
+     - 1,200 of 1,223 (98.1%)
 
-Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler and scheduler units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit, sequencer and scratchpad carry none. The scheduler's grant-order covers and the deficit checker's six covers came after these figures, and a partial run (``python3 dv/coverage.py --only 'unit\.sched$'``) reached all of them.
+Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler, scheduler and sequencer units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad carry none. The scheduler's grant-order covers and the deficit checker's six covers came after these figures, and a partial run (``python3 dv/coverage.py --only 'unit\.sched$'``) reached all of them.
 
 Exclusions
 ~~~~~~~~~~
@@ -89,8 +89,6 @@ Points that no test can reach are listed in ``dv/coverage_exclusions.txt``, each
      - They build the microcode tables while the design is elaborated and never run during simulation.
    * - ``dpq_seq_ctx``, the ``default`` arm of the phase register
      - The register is reset and only loaded with its seven named states, so its eighth encoding cannot occur.
-   * - ``dpq_codec``, the ``default`` arm of the command decode
-     - The command carries only the four codec operations, and the sequencer issues no other.
 
 Formal proofs
 -------------
