@@ -164,7 +164,9 @@ module dpq_sched_order
   assign pick = rotation_q ? rotation_pick_q : tree_pick;
   assign rotation = rotation_q;
   assign pick_ready = eligible_q[pick];
-  assign refill_due = tree_found && (eligible_q & ~in_debt_q) == '0;
+
+  // an eligible pass holder is granted whatever its balance, so no refill goes before it
+  assign refill_due = tree_found && (eligible_q & ~in_debt_q) == '0 && (eligible_q & pass_q) == '0;
 
   // every estimate is even
   logic unused_order;
