@@ -132,7 +132,7 @@ The scheduling rules were reviewed again when the grant order by balance per uni
      - Pass holders came before all other queues, so three weight-1 tenants that each post one job after every record took every free context and a backlogged weight-8 queue was never granted. One such tenant among 15 backlogged queues held a context about 70% of the time.
      - high
      - While a pass holder waits, grants go in rotation over the waiting pass holders and the eligible queues out of debt, so each other queue gets at most one turn before it, and refills go on, so a backlogged queue in debt regains its turn. A pass only for queues without debt, as proposed, was not taken, because the start bound holds whatever the queue's debt. A tenant that posts one job each time it is idle still gets far more than its share (a known issue).
-     - ``unit.fairness`` (paced weight-1 queue: 14.7% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
+     - ``unit.fairness`` (paced weight-1 queue: 17.3% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
    * - 19
      - Refused descriptors seemed not to count toward the hold of two descriptors in flight, so records could pile up behind one long job beyond the two entries of the completion unit.
      - high

@@ -20,7 +20,7 @@ Missed targets
 --------------
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
-- A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 14.7% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its balance, after at most one job of each queue out of debt, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
+- A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 17.3% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its balance, after at most one job of each queue out of debt, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
 - Layout of the scratchpad (``dpq_spad``): the router ends with 3,150 violations, most of them spacing and shorts on metal 4 at the pins of its 32 register-file macros, so the unit has no clean layout, no slack after extraction and no equivalence check (``make pnr``). The pins lie three tracks apart along the macros' long edges, where the router finds them boxed in and more nets than tracks; an 8 um halo on those edges did not clear them, and what boxes them in was not found. Macros turned with their pin edges toward the cells, power straps kept off those edges, or a layout per partition are the next things to try.
 - Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.01% for weight 1 and 5.70% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.24% or less.
 - The cycle count of KeyGen and Encaps depends on the matrix seed rho beyond the number of SHAKE128 blocks that SampleNTT takes, by up to 3 cycles on an idle engine (``make test``, tests ``top.ct_keygen`` and ``top.ct_encaps_ek``). The specification's Timing and secrets section allows only the block count. The same seed differences appear in KeyGen, where sigma is secret, and in Encaps, where only rho and the public t are shared with that KeyGen, so the extra dependence is on public data and no secret was seen to change a count.
