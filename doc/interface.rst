@@ -199,7 +199,9 @@ A queue has at most two descriptors dispatched and not yet completed. A descript
 Key slots
 ---------
 
-The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL``, only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot check is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low. The bind generation is 16 bits and wraps, so a KeyGen whose slot is rebound a multiple of 65,536 times while it runs is not caught.
+The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL``, only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot check is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low.
+
+The bind generation is 16 bits and wraps, so a KeyGen's commit also requires that no bind or unbind of the slot has been carried out since the slot was last checked for its owner. A job naming a slot is not dispatched while an older job of its queue naming the same slot is in flight, so the last such check before a KeyGen's commit is its own check at dispatch. A KeyGen whose slot is rebound while it runs therefore completes with ``SLOT_DENIED``, whatever the number of rebinds, even when the generation has come back to its value at dispatch.
 
 Scheduling
 ----------

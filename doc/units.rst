@@ -41,7 +41,7 @@ Units
   Ports: ``cmd``, ``in_bytes`` (``dpq_stream_if.snk``), ``out_bytes`` (``dpq_stream_if.src``), ``spad`` (``dpq_spad_if.client``), ``spad_wr_idle`` (input). ``COD_DECODE`` takes ``32 * d`` bytes, applies ByteDecode with ``d`` and, with ``compress`` set, Decompress, and writes ``slot_a``. With ``check`` set and ``d`` 12 it sets ``done_flag`` when any raw value is 3329 or more. ``COD_ENCODE`` reads ``slot_a``, applies Compress when ``compress`` is set and ByteEncode, and sends ``32 * d`` bytes. ``COD_COMPARE`` compresses ``slot_a`` with ``d`` and sets ``done_flag`` when any value differs from ``slot_b``, which holds compressed values. ``COD_DECOMPRESS`` writes ``Decompress(slot_a)`` into ``slot_b``. ``ntt`` selects NTT-domain order for ``slot_a`` in decode and encode. All of it is timed independently of the data. ``compress`` is ignored for d = 12, and ``ntt`` applies to ``slot_a`` in decode and encode only. Every input beat carries eight bytes and input ``last`` is ignored. Encode marks the final beat of each polynomial with ``last``, so a stream that continues after a polynomial (t-hat followed by rho) must not pass that ``last`` on. A command cut off by an abort reports ``done_flag`` high when it was a compare or a checked decode, so an aborted check never passes, and it drains its outstanding reads before ``done``.
 
 ``dpq_keystore``
-  Ports: ``binding`` (``dpq_bind_if.store``), ``check`` and ``job`` (``dpq_key_if.store``). ``KEY_CHECK`` returns the slot's status for the requesting queue and its bind generation. ``KEY_READ`` returns the 512-bit ``d||z`` after the same check, made in the cycle the RAM is read. ``KEY_COMMIT`` writes ``req_data`` only when the slot's owner is still ``req_queue`` and its generation is still ``req_gen``, and returns ``KEY_DENIED`` otherwise. ``req_need_full`` adds the ``full`` check that gives ``KEY_EMPTY``.
+  Ports: ``binding`` (``dpq_bind_if.store``), ``check`` and ``job`` (``dpq_key_if.store``). ``KEY_CHECK`` returns the slot's status for the requesting queue and its bind generation. ``KEY_READ`` returns the 512-bit ``d||z`` after the same check, made in the cycle the RAM is read. ``KEY_COMMIT`` writes ``req_data`` only when the slot's owner is still ``req_queue``, its generation is still ``req_gen`` and no bind or unbind has been carried out since the last ``KEY_CHECK`` of the slot by its owner, and returns ``KEY_DENIED`` otherwise. ``req_need_full`` adds the ``full`` check that gives ``KEY_EMPTY``.
 
 ``dpq_regs``
   Ports: the flat AXI4-Lite subordinate ``s_axil_*``, ``qcfg`` (``dpq_qcfg_if.regs``), ``binding`` (``dpq_bind_if.regs``), ``irq``.

@@ -108,7 +108,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - Depth
      - Result
      - Target
-   * - ``keystore_iso``: a read response carries seed data only for a read whose slot was bound to its queue and full, a commit writes the seed RAM only when the slot's owner and generation match, a read passes only on a slot whose seed was last written by the reading queue, and a seed committed by one queue never reaches a response to another queue
+   * - ``keystore_iso``: a read response carries seed data only for a read whose slot was bound to its queue and full, a commit writes the seed RAM only when the slot's owner and generation match and the owner has checked the slot since its last bind or unbind, a read passes only on a slot whose seed was last written by the reading queue, and a seed committed by one queue never reaches a response to another queue
      - ``dpq_keystore``
      - prove
      - 24
@@ -135,7 +135,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
 
 On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s and each scratchpad proof about 12 minutes, most of it in the induction step.
 
-The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed.
+The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 

@@ -24,6 +24,7 @@ module dpq_keystore
   logic [NUM_KEY_SLOTS-1:0] bound;
   logic [NUM_KEY_SLOTS-1:0] full;
   logic [NUM_KEY_SLOTS-1:0][GEN_W-1:0] generation;
+  logic [NUM_KEY_SLOTS-1:0] rebound;
 
   logic init_done;
   logic [SLOT_INDEX_W-1:0] init_slot;
@@ -44,6 +45,7 @@ module dpq_keystore
   logic [SLOT_INDEX_W-1:0] slot_index;
   logic owner_match;
   logic gen_match;
+  logic check_pass;
   logic slot_full;
   key_rsp_e key_status;
   logic read_pass;
@@ -151,7 +153,7 @@ module dpq_keystore
     if (!owner_match) begin
       key_status = KEY_DENIED;
     end else if (key_op == KEY_COMMIT) begin
-      key_status = gen_match ? KEY_OK : KEY_DENIED;
+      key_status = (gen_match && !rebound[slot_index]) ? KEY_OK : KEY_DENIED;
     end else if (key_need_full && !slot_full) begin
       key_status = KEY_EMPTY;
     end else begin
@@ -159,8 +161,11 @@ module dpq_keystore
     end
   end
 
+  // the generation wraps, so a commit also needs its owner's check since the last bind
   assign read_pass = key_grant && (key_op == KEY_READ) && owner_match && slot_full;
-  assign commit_pass = key_grant && (key_op == KEY_COMMIT) && owner_match && gen_match;
+  assign commit_pass = key_grant && (key_op == KEY_COMMIT) && owner_match && gen_match
+      && !rebound[slot_index];
+  assign check_pass = key_grant && (key_op == KEY_CHECK) && owner_match;
   assign bind_go = grant[PORT_BIND] && slot_valid
       && (!binding.attach || (int'(binding.queue) < NUM_QUEUES));
 
@@ -180,6 +185,17 @@ module dpq_keystore
       end
     end else if (commit_pass) begin
       full[slot_index] <= 1'b1;
+    end
+  end
+
+  // set by every bind or unbind, cleared by a check of the slot by its owner
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rebound <= '1;
+    end else if (bind_go) begin
+      rebound[slot_index] <= 1'b1;
+    end else if (check_pass) begin
+      rebound[slot_index] <= 1'b0;
     end
   end
 

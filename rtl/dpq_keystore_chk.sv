@@ -37,6 +37,11 @@ module dpq_keystore_chk
   logic [PORTS-2:0] read_allowed;
   logic [PORTS-2:0] read_allowed_q;
   logic [PORTS-2:0] commit_allowed;
+  logic [PORTS-2:0] commit_stale;
+  logic [PORTS-2:0] commit_denied;
+  logic [PORTS-2:0] empty_read;
+  logic [PORTS-2:0] owner_check;
+  logic [NUM_KEY_SLOTS-1:0] armed;
   logic [PORTS-2:0] leak;
   logic bind_taken;
   logic [SLOT_INDEX_W-1:0] bind_slot_q;
@@ -57,7 +62,20 @@ module dpq_keystore_chk
     ) && full[SLOT_INDEX_W'(req_slot[port])];
     assign commit_allowed[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
         req_slot[port], req_queue[port]
-    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port]);
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
+        && armed[SLOT_INDEX_W'(req_slot[port])];
+    assign commit_stale[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
+        req_slot[port], req_queue[port]
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
+        && !armed[SLOT_INDEX_W'(req_slot[port])];
+    assign commit_denied[port] = accepted[port] && (req_op[port] == KEY_COMMIT)
+        && !commit_allowed[port];
+    assign empty_read[port] = accepted[port] && req_need_full[port] && owns(
+        req_slot[port], req_queue[port]
+    ) && !full[SLOT_INDEX_W'(req_slot[port])];
+    assign owner_check[port] = accepted[port] && (req_op[port] == KEY_CHECK) && owns(
+        req_slot[port], req_queue[port]
+    );
 
     // isolation: seed data only with a read by the owner of a full slot
     assign leak[port] = (rsp_data[port] != '0) && !(rsp_valid[port] && read_allowed_q[port]);
@@ -94,6 +112,20 @@ module dpq_keystore_chk
       read_allowed_q <= '0;
     end else begin
       read_allowed_q <= read_allowed;
+    end
+  end
+
+  // a slot takes a commit only after a check by its owner since its last bind or unbind
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+    end else begin
+      for (int port = 0; port < PORTS - 1; port++) begin
+        if (owner_check[port]) armed[SLOT_INDEX_W'(req_slot[port])] <= 1'b1;
+      end
+      if (bind_taken && (int'(bind_slot) < NUM_KEY_SLOTS)) begin
+        armed[SLOT_INDEX_W'(bind_slot)] <= 1'b0;
+      end
     end
   end
 
@@ -139,6 +171,20 @@ module dpq_keystore_chk
   assert_init_scrub :
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> ram_en && ram_we && (ram_wdata == '0));
+
+  // coverage
+  cover_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_allowed != '0);
+  cover_commit_denied :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_denied != '0);
+  cover_commit_rebound :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_stale != '0);
+  cover_key_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) empty_read != '0);
+  cover_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_allowed != '0);
+  cover_bind_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_valid && !bind_ready && accepted != '0);
 
 endmodule
 

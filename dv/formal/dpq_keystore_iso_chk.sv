@@ -2,6 +2,7 @@
 module dpq_keystore_iso_chk
   import dpq_pkg::*;
 #(
+    parameter  int unsigned NUM_QUEUES    = 16,
     parameter  int unsigned NUM_KEY_SLOTS = 64,
     localparam int unsigned PORTS         = 2,
     localparam int unsigned SLOT_INDEX_W  = $clog2(NUM_KEY_SLOTS)
@@ -27,6 +28,7 @@ module dpq_keystore_iso_chk
     input logic    [NUM_KEY_SLOTS-1:0]                 bound,
     input logic    [NUM_KEY_SLOTS-1:0]                 full,
     input logic    [NUM_KEY_SLOTS-1:0][     GEN_W-1:0] generation,
+    input logic    [NUM_KEY_SLOTS-1:0]                 rebound,
     input logic                                        ram_en,
     input logic                                        ram_we,
     input logic    [ SLOT_INDEX_W-1:0]                 ram_addr,
@@ -36,6 +38,9 @@ module dpq_keystore_iso_chk
   logic [PORTS-1:0] accepted;
   logic [PORTS-1:0] read_passes;
   logic [PORTS-1:0] commit_passes;
+  logic [PORTS-1:0] owner_checks;
+  logic [NUM_KEY_SLOTS-1:0] armed;
+  logic bind_moves;
   logic [PORTS-1:0] read_passed_q;
   logic [PORTS-1:0][SLOT_INDEX_W-1:0] commit_slot;
   logic [PORTS-1:0] write_from_commit;
@@ -64,7 +69,11 @@ module dpq_keystore_iso_chk
     ) && full[SLOT_INDEX_W'(req_slot[port])];
     assign commit_passes[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
         req_slot[port], req_queue[port]
-    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port]);
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
+        && armed[SLOT_INDEX_W'(req_slot[port])];
+    assign owner_checks[port] = accepted[port] && (req_op[port] == KEY_CHECK) && owns(
+        req_slot[port], req_queue[port]
+    );
     assign commit_slot[port] = SLOT_INDEX_W'(req_slot[port]);
     assign write_from_commit[port] = commit_passes[port] && (ram_addr == commit_slot[port])
         && (ram_wdata == req_data[port]);
@@ -73,6 +82,22 @@ module dpq_keystore_iso_chk
     assign foreign_read[port] = read_passes[port]
         && writer_valid[SLOT_INDEX_W'(req_slot[port])]
         && (writer[SLOT_INDEX_W'(req_slot[port])] != req_queue[port]);
+  end
+
+  assign bind_moves = bind_taken && (int'(bind_slot) < NUM_KEY_SLOTS)
+      && (!bind_attach || (int'(bind_queue) < NUM_QUEUES));
+
+  // a slot takes a commit only after a check by its owner since its last bind or unbind
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+    end else if (bind_moves) begin
+      armed[SLOT_INDEX_W'(bind_slot)] <= 1'b0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (owner_checks[port]) armed[SLOT_INDEX_W'(req_slot[port])] <= 1'b1;
+      end
+    end
   end
 
   assign write_from_init = !init_done && (ram_wdata == '0);
@@ -127,6 +152,9 @@ module dpq_keystore_iso_chk
     assert_full_by_commit :
     assert property (@(posedge clk) !rst_n || !past_valid || !full[slot] || full_q[slot]
         || full_set_q[slot]);
+
+    assert_armed_by_check :
+    assert property (@(posedge clk) !rst_n || !past_valid || (armed[slot] == !rebound[slot]));
   end
 `else
   for (genvar port = 0; port < PORTS; port++) begin : g_sim_port
@@ -156,12 +184,16 @@ module dpq_keystore_iso_chk
     ) |-> $past(
         ram_en && ram_we && (ram_addr == SLOT_INDEX_W'(slot)) && (write_from_commit != '0)
     ));
+
+    assert_armed_by_check :
+    assert property (@(posedge clk) disable iff (!rst_n) armed[slot] == !rebound[slot]);
   end
 `endif
 
 endmodule
 
 bind dpq_keystore dpq_keystore_iso_chk #(
+    .NUM_QUEUES   (NUM_QUEUES),
     .NUM_KEY_SLOTS(NUM_KEY_SLOTS)
 ) u_keystore_iso_chk (
     .clk        (clk),
@@ -185,6 +217,7 @@ bind dpq_keystore dpq_keystore_iso_chk #(
     .bound      (bound),
     .full       (full),
     .generation (generation),
+    .rebound    (rebound),
     .ram_en     (ram_en),
     .ram_we     (ram_we),
     .ram_addr   (ram_addr),

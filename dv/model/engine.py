@@ -273,6 +273,7 @@ class KeySlot:
     full: bool = False
     generation: int = 0
     seed: bytes = bytes(64)
+    rebound: bool = True
 
 
 class KeyStore:
@@ -289,6 +290,7 @@ class KeyStore:
         entry.full = False
         entry.seed = bytes(64)
         entry.generation = (entry.generation + 1) % (1 << GEN_BITS)
+        entry.rebound = True
 
     def bind(self, slot, queue):
         if not (0 <= slot < len(self.slots) and 0 <= queue < self.num_queues):
@@ -317,20 +319,27 @@ class KeyStore:
         entry = self.slots[slot]
         return entry.bound and entry.owner == queue
 
-    def check(self, slot, queue, need_full):
+    def status(self, slot, queue, need_full):
         if not self.owned_by(slot, queue):
             return Status.SLOT_DENIED
         if need_full and not self.slots[slot].full:
             return Status.SLOT_EMPTY
         return Status.OK
 
+    def check(self, slot, queue, need_full):
+        """The check at dispatch. A check by the owner arms the slot for a commit
+        until the next bind or unbind, because the generation alone wraps."""
+        if self.owned_by(slot, queue):
+            self.slots[slot].rebound = False
+        return self.status(slot, queue, need_full)
+
     def read(self, slot, queue):
-        status = self.check(slot, queue, need_full=True)
+        status = self.status(slot, queue, need_full=True)
         return status, (self.slots[slot].seed if status == Status.OK else None)
 
     def commit(self, slot, queue, generation, seed):
         entry = self.slots[slot]
-        if not self.owned_by(slot, queue) or entry.generation != generation:
+        if not self.owned_by(slot, queue) or entry.generation != generation or entry.rebound:
             return Status.SLOT_DENIED
         entry.seed = bytes(seed)
         entry.full = True

@@ -287,6 +287,21 @@ def test_generation_wraps_at_sixteen_bits():
     assert store.slots[0].generation == 0
 
 
+def test_wrapped_generation_does_not_commit():
+    store = engine.KeyStore(num_slots=16, num_queues=4)
+    store.bind(5, 2)
+    assert store.check(5, 2, need_full=False) == Status.OK
+    generation = store.slots[5].generation
+    for count in range(1 << 16):
+        assert store.bind(5, 2) if count % 2 else store.unbind(5)
+    assert store.slots[5].generation == generation and store.slots[5].bound
+    assert store.commit(5, 2, generation, bytes(range(64))) == Status.SLOT_DENIED
+    assert store.check(5, 1, need_full=False) == Status.SLOT_DENIED
+    assert store.commit(5, 2, generation, bytes(range(64))) == Status.SLOT_DENIED
+    assert store.check(5, 2, need_full=False) == Status.OK
+    assert store.commit(5, 2, generation, bytes(range(64))) == Status.OK
+
+
 def test_register_field_helpers():
     assert engine.queue_status(True, True, True, True, engine.Halt.CPL_BUS, 0x1ABC) == (
         0xF | 2 << 4 | 0x1ABC << 16

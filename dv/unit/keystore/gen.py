@@ -61,7 +61,7 @@ class Writer:
         return self.gen_for(slot, queue)
 
     def read(self, slot, queue, need_full=1, port=JOB_PORT, group=0):
-        status = self.store.check(slot, queue, need_full)
+        status = self.store.status(slot, queue, need_full)
         entry = self.store.slots[slot]
         data = 0
         if status == Status.OK and entry.full:

@@ -4,7 +4,8 @@ module tb_keystore;
   parameter int unsigned NUM_QUEUES = 16;
   parameter int unsigned NUM_KEY_SLOTS = 64;
 
-  localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned WATCHDOG_CYCLES = 300000;
+  localparam int unsigned GEN_WRAP = 1 << GEN_W;
   localparam int unsigned MACRO_DEPTH = 64;
   localparam int unsigned OP_BIND = 0;
   localparam int unsigned OP_UNBIND = 1;
@@ -359,6 +360,64 @@ module tb_keystore;
              outcomes[0], outcomes[1]);
   endtask
 
+  // a slot rebound exactly GEN_WRAP times between a check and a commit
+  task automatic test_wrap();
+    int unsigned slot;
+    int unsigned queue;
+    int unsigned taken;
+    key_rsp_e status;
+    logic [GEN_W-1:0] gen;
+    logic [GEN_W-1:0] rsp_gen;
+    logic [KEY_W-1:0] rsp_data;
+    logic [KEY_W-1:0] seed;
+    slot  = NUM_KEY_SLOTS - 2;
+    queue = NUM_QUEUES - 2;
+    bind_request(slot, queue, 1'b1);
+    key_request(check, KEY_CHECK, slot, queue, 0, 0, '0, status, gen, rsp_data);
+    if (status != KEY_OK) begin
+      $fatal(1, "wrap: check status %0d", status);
+    end
+
+    // unbind and bind in turn, one a cycle, ending with a bind to the same queue
+    taken = 0;
+    binding.valid = 1'b1;
+    binding.slot  = KEY_SLOT_W'(slot);
+    binding.queue = QUEUE_W'(queue);
+    binding.attach = 1'b0;
+    while (taken < GEN_WRAP) begin
+      @(posedge clk);
+      if (binding.ready) begin
+        taken++;
+      end
+      @(negedge clk);
+      binding.attach = taken[0];
+      binding.valid  = taken < GEN_WRAP;
+    end
+    check_info(slot, queue, 1, 0, int'(gen));
+
+    seed = {16{$urandom}};
+    key_request(job, KEY_COMMIT, slot, queue, int'(gen), 0, seed, status, rsp_gen, rsp_data);
+    if (status != KEY_DENIED || g_peek.ram_word(slot) !== '0) begin
+      $fatal(1, "wrap: commit after %0d rebinds gave status %0d", GEN_WRAP, status);
+    end
+    check_info(slot, queue, 1, 0, int'(gen));
+
+    // a check by another queue does not arm the slot, a check by the owner does
+    key_request(check, KEY_CHECK, slot, queue + 1, 0, 0, '0, status, rsp_gen, rsp_data);
+    key_request(job, KEY_COMMIT, slot, queue, int'(gen), 0, seed, status, rsp_gen, rsp_data);
+    if (status != KEY_DENIED) begin
+      $fatal(1, "wrap: commit after a foreign check gave status %0d", status);
+    end
+    key_request(check, KEY_CHECK, slot, queue, 0, 0, '0, status, rsp_gen, rsp_data);
+    key_request(job, KEY_COMMIT, slot, queue, int'(gen), 0, seed, status, rsp_gen, rsp_data);
+    if (status != KEY_OK || g_peek.ram_word(slot) !== seed) begin
+      $fatal(1, "wrap: commit after a fresh check gave status %0d", status);
+    end
+    check_info(slot, queue, 1, 1, int'(gen));
+    $display("generation wrap: a commit after %0d rebinds is denied, one after a new check lands",
+             GEN_WRAP);
+  endtask
+
   task automatic test_range();
     key_rsp_e status;
     logic [GEN_W-1:0] rsp_gen;
@@ -404,6 +463,7 @@ module tb_keystore;
     $display("reset scrub: %0d slots zero and unbound, first request waited for it", NUM_KEY_SLOTS);
     test_ops();
     test_race();
+    test_wrap();
     test_range();
     $display("PASS");
     $finish;
