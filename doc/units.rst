@@ -35,7 +35,7 @@ Units
   Ports: ``cmd``, ``bank`` (``dpq_bank_if.poly``). ``POLY_NTT`` transforms ``slot_a`` (FIPS order) into ``slot_b`` (NTT-domain order) and leaves ``slot_a`` undefined. ``POLY_INTT`` takes ``slot_a`` (NTT-domain order) into ``slot_b`` (FIPS order), scale included, and leaves ``slot_a`` undefined. ``POLY_BASEMUL`` writes ``slot_a * slot_b`` into ``slot_c``, and ``POLY_BASEMUL_ACC`` adds it to ``slot_c``. The slots of a base-case multiply differ modulo 4 pairwise. ``POLY_ADD`` and ``POLY_SUB`` write ``slot_a + slot_b`` or ``slot_a - slot_b`` into ``slot_c``, and ``slot_a`` and ``slot_b`` differ in bit 2. ``slot_c`` may equal ``slot_a`` or ``slot_b`` for base-case multiply, add and subtract. ``done`` follows the last write.
 
 ``dpq_spad``
-  Ports: ``poly`` (``dpq_bank_if.spad``), ``sampler`` and ``codec`` (``dpq_spad_if.spad``), ``scrub_req[1:0]`` (input pulse), ``scrub_busy[1:0]`` (output), ``stream_wr_idle[1:0]`` (output). A scrub zeroes a whole partition. After reset both partitions are scrubbed and ``scrub_busy`` is high until they are.
+  Ports: ``poly`` (``dpq_bank_if.spad``), ``sampler`` and ``codec`` (``dpq_spad_if.spad``), ``scrub_req[1:0]`` (input pulse), ``scrub_busy[1:0]`` (output), ``stream_wr_idle[1:0]`` (output). A scrub zeroes a whole partition. After reset both partitions are scrubbed and ``scrub_busy`` is high until they are. Stream requests of a partition that are queued when its scrub starts are dropped wherever they wait in their bank queues: their writes are not performed and their reads return zero.
 
 ``dpq_codec``
   Ports: ``cmd``, ``in_bytes`` (``dpq_stream_if.snk``), ``out_bytes`` (``dpq_stream_if.src``), ``spad`` (``dpq_spad_if.client``), ``spad_wr_idle`` (input). ``COD_DECODE`` takes ``32 * d`` bytes, applies ByteDecode with ``d`` and, with ``compress`` set, Decompress, and writes ``slot_a``. With ``check`` set and ``d`` 12 it sets ``done_flag`` when any raw value is 3329 or more. ``COD_ENCODE`` reads ``slot_a``, applies Compress when ``compress`` is set and ByteEncode, and sends ``32 * d`` bytes. ``COD_COMPARE`` compresses ``slot_a`` with ``d`` and sets ``done_flag`` when any value differs from ``slot_b``, which holds compressed values. ``COD_DECOMPRESS`` writes ``Decompress(slot_a)`` into ``slot_b``. ``ntt`` selects NTT-domain order for ``slot_a`` in decode and encode. All of it is timed independently of the data. ``compress`` is ignored for d = 12, and ``ntt`` applies to ``slot_a`` in decode and encode only. Every input beat carries eight bytes and input ``last`` is ignored. Encode marks the final beat of each polynomial with ``last``, so a stream that continues after a polynomial (t-hat followed by rho) must not pass that ``last`` on. A command cut off by an abort reports ``done_flag`` high when it was a compare or a checked decode, so an aborted check never passes, and it drains its outstanding reads before ``done``.

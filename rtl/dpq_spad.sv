@@ -18,6 +18,7 @@ module dpq_spad
   localparam int unsigned MACRO_ROW_W = 7;
 
   logic [CLIENTS-1:0][BANKS-1:0] rd_head_valid;
+  logic [CLIENTS-1:0][BANKS-1:0] rd_head_live;
   logic [CLIENTS-1:0][BANKS-1:0] rd_head_part;
   logic [CLIENTS-1:0][BANKS-1:0][ROW_W-1:0] rd_head_row;
   logic [CLIENTS-1:0][BANKS-1:0] rd_grant;
@@ -25,6 +26,7 @@ module dpq_spad
   logic [CLIENTS-1:0][BANKS-1:0] return_part_q;
   logic [CLIENTS-1:0][BANKS-1:0] return_zero_q;
   logic [CLIENTS-1:0][BANKS-1:0] wr_head_valid;
+  logic [CLIENTS-1:0][BANKS-1:0] wr_head_live;
   logic [CLIENTS-1:0][BANKS-1:0] wr_head_part;
   logic [CLIENTS-1:0][BANKS-1:0][ROW_W-1:0] wr_head_row;
   logic [CLIENTS-1:0][BANKS-1:0][COEF_W-1:0] wr_head_data;
@@ -54,11 +56,13 @@ module dpq_spad
       .port          (sampler),
       .part_busy     (scrub_busy),
       .rd_head_valid (rd_head_valid[CLIENT_SAMPLER]),
+      .rd_head_live  (rd_head_live[CLIENT_SAMPLER]),
       .rd_head_part  (rd_head_part[CLIENT_SAMPLER]),
       .rd_head_row   (rd_head_row[CLIENT_SAMPLER]),
       .rd_grant      (rd_grant[CLIENT_SAMPLER]),
       .rd_return_data(rd_return_data[CLIENT_SAMPLER]),
       .wr_head_valid (wr_head_valid[CLIENT_SAMPLER]),
+      .wr_head_live  (wr_head_live[CLIENT_SAMPLER]),
       .wr_head_part  (wr_head_part[CLIENT_SAMPLER]),
       .wr_head_row   (wr_head_row[CLIENT_SAMPLER]),
       .wr_head_data  (wr_head_data[CLIENT_SAMPLER]),
@@ -72,11 +76,13 @@ module dpq_spad
       .port          (codec),
       .part_busy     (scrub_busy),
       .rd_head_valid (rd_head_valid[CLIENT_CODEC]),
+      .rd_head_live  (rd_head_live[CLIENT_CODEC]),
       .rd_head_part  (rd_head_part[CLIENT_CODEC]),
       .rd_head_row   (rd_head_row[CLIENT_CODEC]),
       .rd_grant      (rd_grant[CLIENT_CODEC]),
       .rd_return_data(rd_return_data[CLIENT_CODEC]),
       .wr_head_valid (wr_head_valid[CLIENT_CODEC]),
+      .wr_head_live  (wr_head_live[CLIENT_CODEC]),
       .wr_head_part  (wr_head_part[CLIENT_CODEC]),
       .wr_head_row   (wr_head_row[CLIENT_CODEC]),
       .wr_head_data  (wr_head_data[CLIENT_CODEC]),
@@ -119,18 +125,20 @@ module dpq_spad
       assign poly_rd_hit[part][bank] = poly.rd_en[bank] && (poly.rd_part == 1'(part));
       assign poly_wr_hit[part][bank] = poly.wr_en[bank] && (poly.wr_part == 1'(part));
 
-      // during a scrub, queued requests of the partition retire without a port
+      // requests queued when their partition was scrubbed retire without a port
       for (genvar client = 0; client < CLIENTS; client++) begin : g_client
-        assign rd_want[client] = rd_head_valid[client][bank]
+        assign rd_want[client] = rd_head_valid[client][bank] && rd_head_live[client][bank]
             && (rd_head_part[client][bank] == 1'(part)) && stream_open[part]
             && !poly_rd_hit[part][bank];
-        assign wr_want[client] = wr_head_valid[client][bank]
+        assign wr_want[client] = wr_head_valid[client][bank] && wr_head_live[client][bank]
             && (wr_head_part[client][bank] == 1'(part)) && stream_open[part]
             && !poly_wr_hit[part][bank];
         assign rd_retire[client] = rd_head_valid[client][bank]
-            && (rd_head_part[client][bank] == 1'(part)) && scrub_busy[part];
+            && (rd_head_part[client][bank] == 1'(part))
+            && (scrub_busy[part] || !rd_head_live[client][bank]);
         assign wr_retire[client] = wr_head_valid[client][bank]
-            && (wr_head_part[client][bank] == 1'(part)) && scrub_busy[part];
+            && (wr_head_part[client][bank] == 1'(part))
+            && (scrub_busy[part] || !wr_head_live[client][bank]);
       end
 
       assign stream_rd_grant[part][bank][0] = rd_want[0] && (!rd_want[1] || !rd_priority);
@@ -204,7 +212,8 @@ module dpq_spad
       always_ff @(posedge clk) begin
         if (rd_grant[client][bank]) begin
           return_part_q[client][bank] <= rd_head_part[client][bank];
-          return_zero_q[client][bank] <= scrub_busy[rd_head_part[client][bank]];
+          return_zero_q[client][bank] <= scrub_busy[rd_head_part[client][bank]]
+              || !rd_head_live[client][bank];
         end
       end
 

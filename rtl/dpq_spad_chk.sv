@@ -4,7 +4,10 @@ module dpq_spad_chk
 #(
     localparam int unsigned CLIENTS = 2,
     localparam int unsigned RESPONSES = 8,
-    localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSES + 1)
+    localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSES + 1),
+    localparam int unsigned QUEUE_DEPTH = 4,
+    localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH),
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -62,6 +65,65 @@ module dpq_spad_chk
     end
     return apart;
   endfunction
+
+  localparam int unsigned QUEUES = 2 * CLIENTS;
+
+  function automatic logic held(logic [QUEUE_PTR_W-1:0] head, logic [QUEUE_COUNT_W-1:0] count,
+                                int unsigned entry);
+    logic [QUEUE_PTR_W-1:0] offset;
+    offset = QUEUE_PTR_W'(entry) - head;
+    return QUEUE_COUNT_W'(offset) < count;
+  endfunction
+
+  // every entry of every bank queue: sampler writes, sampler reads, codec writes, codec reads
+  logic [QUEUES-1:0][BANKS-1:0][QUEUE_DEPTH-1:0] entry_held;
+  logic [QUEUES-1:0][BANKS-1:0][QUEUE_DEPTH-1:0] entry_live;
+  logic [QUEUES-1:0][BANKS-1:0][QUEUE_DEPTH-1:0] entry_part;
+  logic [NUM_CTX-1:0] queued_parts;
+  logic [NUM_CTX-1:0] dropped_parts;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_queue
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      assign entry_held[0][bank][entry] = held(
+          u_sampler.g_bank[bank].u_write_queue.head, u_sampler.g_bank[bank].u_write_queue.count,
+          entry);
+      assign entry_live[0][bank][entry] = u_sampler.g_bank[bank].u_write_queue.live[entry];
+      assign entry_part[0][bank][entry] = u_sampler.g_bank[bank].u_write_queue.entry_part[entry];
+      assign entry_held[1][bank][entry] = held(
+          u_sampler.g_bank[bank].u_read_queue.head, u_sampler.g_bank[bank].u_read_queue.count,
+          entry);
+      assign entry_live[1][bank][entry] = u_sampler.g_bank[bank].u_read_queue.live[entry];
+      assign entry_part[1][bank][entry] = u_sampler.g_bank[bank].u_read_queue.entry_part[entry];
+      assign entry_held[2][bank][entry] = held(
+          u_codec.g_bank[bank].u_write_queue.head, u_codec.g_bank[bank].u_write_queue.count,
+          entry);
+      assign entry_live[2][bank][entry] = u_codec.g_bank[bank].u_write_queue.live[entry];
+      assign entry_part[2][bank][entry] = u_codec.g_bank[bank].u_write_queue.entry_part[entry];
+      assign entry_held[3][bank][entry] = held(
+          u_codec.g_bank[bank].u_read_queue.head, u_codec.g_bank[bank].u_read_queue.count, entry);
+      assign entry_live[3][bank][entry] = u_codec.g_bank[bank].u_read_queue.live[entry];
+      assign entry_part[3][bank][entry] = u_codec.g_bank[bank].u_read_queue.entry_part[entry];
+    end
+  end
+
+  // partitions with a request still to be carried out, and with a dropped one still queued
+  always_comb begin
+    queued_parts  = '0;
+    dropped_parts = '0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          if (entry_held[queue][bank][entry]) begin
+            if (entry_live[queue][bank][entry]) begin
+              queued_parts[entry_part[queue][bank][entry]] = 1'b1;
+            end else begin
+              dropped_parts[entry_part[queue][bank][entry]] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   // stream port rules
   for (genvar client = 0; client < CLIENTS; client++) begin : g_client
@@ -177,7 +239,31 @@ module dpq_spad_chk
 
     assert_scrub_start :
     assert property (@(posedge clk) disable iff (!rst_n) scrub_req[part] |=> scrub_busy[part]);
+
+    // the bank queues are searched whole, not only at their heads
+    assert_scrub_leaves_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $fell(scrub_busy[part]) |-> !queued_parts[part]);
   end
+
+  // coverage
+  cover_scrub_meets_requests :
+  cover property (@(posedge clk) disable iff (!rst_n) (scrub_busy & queued_parts) != '0);
+  cover_scrub_ends_behind_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ($fell(scrub_busy[0]) && dropped_parts[0]) || ($fell(scrub_busy[1]) && dropped_parts[1]));
+  cover_write_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wq_full != '0);
+  cover_read_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rq_full != '0);
+  cover_responses_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      response_count[0] == RESPONSE_COUNT_W'(RESPONSES)
+      || response_count[1] == RESPONSE_COUNT_W'(RESPONSES));
+  cover_write_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) (stream_wr_valid & ~stream_wr_ready) != '0);
+  cover_read_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) (stream_rd_valid & ~stream_rd_ready) != '0);
 
 endmodule
 

@@ -1,4 +1,6 @@
-module dpq_spad_fifo #(
+module dpq_spad_fifo
+  import dpq_pkg::*;
+#(
     parameter  int unsigned WIDTH   = 16,
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
@@ -11,7 +13,9 @@ module dpq_spad_fifo #(
     input  logic [COUNT_W-1:0] push_wait,
     input  logic               pop,
     input  logic               other_pop,
+    input  logic [NUM_CTX-1:0] part_scrub,
     output logic               head_valid,
+    output logic               head_live,
     output logic [  WIDTH-1:0] head_data,
     output logic [COUNT_W-1:0] count,
     output logic               full
@@ -19,16 +23,38 @@ module dpq_spad_fifo #(
 
   logic [WIDTH-1:0] data[DEPTH];
   logic [DEPTH-1:0][COUNT_W-1:0] wait_count;
+  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0] entry_part;
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
 
   assign full       = count == COUNT_W'(DEPTH);
   assign head_valid = (count != '0) && (wait_count[head] == '0);
+  assign head_live  = live[head];
   assign head_data  = data[head];
 
   always_ff @(posedge clk) begin
     if (push) begin
       data[tail] <= push_data;
+    end
+  end
+
+  // an entry dies when its partition, held in the top bit, is scrubbed, wherever it is queued
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_part
+    assign entry_part[entry] = data[entry][WIDTH-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (push && (PTR_W'(entry) == tail)) begin
+          live[entry] <= 1'b1;
+        end else if (part_scrub[entry_part[entry]]) begin
+          live[entry] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -734,6 +734,52 @@ module tb_spad;
              poly_reads_checked + responses_checked);
   endtask
 
+  // requests of a scrubbed partition queued behind requests of a locked partition
+  task automatic test_scrub_behind();
+    lane_addr_t addr;
+    lane_data_t written;
+    responses_checked = 0;
+    poly_reads_checked = 0;
+    lock_force = 2'b10;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      addr[lane] = SADDR_W'(4 + lane);
+    end
+    stream_op(sampler, SAMPLER, 1'b1, 1'b1, SAMPLER_SLOT, addr, '1, random_lane_data(), 1'b0, 1'b1,
+              0, '0);
+    stream_op(codec, CODEC, 1'b1, 1'b1, CODEC_SLOT, addr, '1, random_lane_data(), 1'b0, 1'b1, 0,
+              '0);
+    written = random_lane_data();
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      written[lane][0] = 1'b1;
+    end
+    stream_op(sampler, SAMPLER, 1'b1, 1'b0, SAMPLER_SLOT, addr, '1, written, 1'b1, 1'b0,
+              SAMPLER_SLOT, addr);
+    stream_op(codec, CODEC, 1'b1, 1'b0, CODEC_SLOT, addr, '1, written, 1'b1, 1'b0, CODEC_SLOT,
+              addr);
+    expect_sampler.delete();
+    expect_codec.delete();
+    push_expect(SAMPLER, '0);
+    push_expect(CODEC, '0);
+    repeat (4) @(negedge clk);
+    if (stream_wr_idle != '0) begin
+      $fatal(1, "scrub behind a lock: writes not queued");
+    end
+
+    // the lock outlasts the scrub, so the queued requests stay behind it
+    scrub_req = 2'b01;
+    @(negedge clk);
+    scrub_req = '0;
+    wait_scrub(0);
+    repeat (BLOCK_CYCLES) @(negedge clk);
+    lock_force = '0;
+    wait_responses();
+    wait_writes();
+    poly_read_all(1'b0, 0, SLOTS);
+    poly_read_all(1'b1, 0, SLOTS);
+    $display("scrub behind a lock: %0d queued lane requests of the scrubbed partition dropped, %0d checks",
+             4 * LANES, poly_reads_checked + responses_checked);
+  endtask
+
   task automatic test_reset_traffic();
     lane_addr_t addr;
     lane_data_t data;
@@ -808,6 +854,7 @@ module tb_spad;
     test_ordering();
     test_idle();
     test_scrub();
+    test_scrub_behind();
     test_reset_traffic();
     $display("PASS");
     $finish;
