@@ -73,7 +73,31 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 2,764 of 2,790 (99.1%)
      - 1,199 of 1,222 (98.1%)
 
-Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler and scheduler units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry none.
+Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, completion unit, DMA engines and read FIFO, Keccak unit, key store, multiplier, polynomial unit, register file, sampler, scheduler and scratchpad carry cover properties. The checkers of the deficit counters and the sequencer carry none. The cover properties added to the checkers that had none are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover properties
+   * - ``dpq_cpl_chk``
+     - a record write with a failed response, a parked record dropped by a halt or a drop, a record parked behind an older one of its queue, the parking store full, a record write held off
+   * - ``dpq_dma_rd_chk``
+     - eight reads outstanding, an address held off, a read beat with an error response, an abort with reads outstanding, a request waiting on a fully reserved buffer, an output stream held off
+   * - ``dpq_dma_rd_fifo_chk``
+     - the FIFO full, a pop while full, a flush with entries held
+   * - ``dpq_dma_wr_chk``
+     - a record write with a failed response, a data write error, an abort with writes outstanding, a full write buffer, an address, a data beat and a record held off
+   * - ``dpq_keystore_chk``
+     - a commit, a commit denied, a commit denied only because the slot was rebound since its owner's check, a ``KEY_EMPTY`` answer, a read that passes, a bind waiting behind a request
+   * - ``dpq_modmul_chk``
+     - a quotient estimate that is exact and one that is one short, an operand of 3328
+   * - ``dpq_poly_chk``
+     - a command held off, a command taken behind an open one, one taken for the other context, an abort of a running command
+   * - ``dpq_spad_chk``
+     - a scrub that meets queued requests of its partition, a scrub that ends with dropped requests still queued behind the other partition's, a full write queue, a full read queue, a full response buffer, a stream write and a stream read held off
+
+The scratchpad checker also asserts that no request of a partition being scrubbed is left to be carried out in any entry of any bank queue when the scrub ends.
 
 Exclusions
 ~~~~~~~~~~

@@ -52,6 +52,8 @@ module dpq_cpl_chk
   logic [         IDX_W-1:0]            issue_slot;
   logic [   RING_LOG2_W-1:0]            issue_log2;
   logic [$clog2(PARK+1)-1:0]            parked;
+  logic                                 parked_dropped;
+  logic                                 parked_behind;
 
   assign rec_fire = rec_valid && rec_ready;
   assign issue_queue = QW'(rec_queue);
@@ -67,8 +69,15 @@ module dpq_cpl_chk
 
   always_comb begin
     parked = '0;
-    for (int slot = 0; slot < PARK; slot++) parked = parked + park_valid[slot];
+    parked_dropped = 1'b0;
+    for (int slot = 0; slot < PARK; slot++) begin
+      parked = parked + park_valid[slot];
+      parked_dropped |= park_valid[slot] && drop[park_queue[slot]];
+    end
   end
+
+  assign parked_behind = in_valid && in_ready && 32'(in_rec.queue) < NUM_QUEUES
+      && pending[in_rec.queue] && in_rec.index != cpl_index[in_rec.queue];
 
   always_ff @(posedge clk) live <= rst_n;
 
@@ -187,6 +196,18 @@ module dpq_cpl_chk
   reset_quiet :
   assert property (@(posedge clk)
     primed && !rst_n && !live |-> !rec_valid && pending == '0 && done_pulse == '0 && !halt_valid);
+
+  // coverage
+  cover_record_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err);
+  cover_halt_with_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) parked_dropped);
+  cover_parked_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) parked_behind);
+  cover_store_full :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
+  cover_record_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready);
 
 endmodule
 

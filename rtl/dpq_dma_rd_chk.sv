@@ -35,6 +35,7 @@ module dpq_dma_rd_chk
     input logic                                      arvalid,
     input logic                                      arready,
     input logic [  AXI_ID_W-1:0]                     rid,
+    input logic [           1:0]                     rresp,
     input logic                                      rlast,
     input logic                                      rvalid,
     input logic                                      rready
@@ -50,6 +51,9 @@ module dpq_dma_rd_chk
   logic [      COUNT_W-1:0]              reads_total;
   logic                                  ar_fire;
   logic                                  r_end;
+  logic [       REQ-1:0]                 abort_outstanding;
+  logic [       REQ-1:0]                 buffer_full;
+  logic [       REQ-1:0]                 out_stall;
 
   assign ar_fire = arvalid && arready;
   assign r_end   = rvalid && rready && rlast;
@@ -122,7 +126,25 @@ module dpq_dma_rd_chk
   reset_quiet :
   assert property (@(posedge clk) primed && !rst_n && !live |-> !arvalid && !rready && out_valid == '0);
 
+  // coverage
+  cover_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(reads_total) == AXI_MAX_READS);
+  cover_address_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready);
+  cover_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rvalid && rresp != AXI_RESP_OKAY);
+  cover_abort_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_outstanding != '0);
+  cover_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) buffer_full != '0);
+  cover_output_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) out_stall != '0);
+
   for (genvar r = 0; r < REQ; r++) begin : g_req
+    assign abort_outstanding[r] = req_abort[r] && reads_by_id[REQ_ID[r]] != '0;
+    assign buffer_full[r] = cmd_valid[r] && used[r] == region_size[r];
+    assign out_stall[r] = out_valid[r] && !out_ready[r];
+
     // requests the requester may make
     cmd_form :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,6 +225,7 @@ bind dpq_dma_rd dpq_dma_rd_chk #(
     .arvalid(m_axi_arvalid),
     .arready(m_axi_arready),
     .rid(m_axi_rid),
+    .rresp(m_axi_rresp),
     .rlast(m_axi_rlast),
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready)

@@ -21,6 +21,14 @@ module dpq_dma_rd_fifo_chk #(
   count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= ($clog2(DEPTH + 1))'(DEPTH));
 
+  // coverage
+  cover_full :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) full);
+  cover_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) full && pop);
+  cover_flush_held :
+  cover property (@(posedge clk) disable iff (!rst_n) flush && !empty);
+
 endmodule
 
 bind dpq_dma_rd_fifo dpq_dma_rd_fifo_chk #(

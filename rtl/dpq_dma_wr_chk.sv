@@ -74,6 +74,8 @@ module dpq_dma_wr_chk
   logic [        ORDER_W:0]              order_count;
   logic [              7:0]              w_beat;
   logic [              7:0]              w_len;
+  logic [      NUM_CTX-1:0]              abort_outstanding;
+  logic [      NUM_CTX-1:0]              ring_full;
 
   assign aw_new  = awvalid && !aw_held;
   assign aw_fire = awvalid && awready;
@@ -206,7 +208,26 @@ module dpq_dma_wr_chk
   reset_quiet :
   assert property (@(posedge clk) primed && !rst_n && !live |-> !awvalid && !wvalid && !bready);
 
+  // coverage
+  cover_record_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_rsp_valid && rec_rsp_err);
+  cover_data_error :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_err != '0);
+  cover_abort_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_outstanding != '0);
+  cover_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_full != '0);
+  cover_address_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) awvalid && !awready);
+  cover_data_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) wvalid && !wready);
+  cover_record_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready);
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    assign abort_outstanding[c] = ctx_abort[c] && writes_by_id[CTX_ID[c]] != '0;
+    assign ring_full[c] = (RING_W + 1)'(ring_write[c] - ring_read[c]) == (RING_W + 1)'(RING);
+
     cmd_form :
     assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid[c] |-> cmd_len[c] != '0 && cmd_len[c] <= LEN_W'(PAGE_BYTES) &&

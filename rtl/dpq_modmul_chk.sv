@@ -15,6 +15,9 @@ module dpq_modmul_chk
   logic [COEF_W-1:0] b_q[LATENCY];
   logic known;
   logic [PRODUCT_W-1:0] expected;
+  logic [PRODUCT_W-1:0] exact;
+  logic [PRODUCT_W-1:0] estimate;
+  logic corrected;
 
   always_ff @(posedge clk) begin
     a_q[0] <= a;
@@ -36,6 +39,19 @@ module dpq_modmul_chk
   assign known = primed && !$isunknown({a_q[LATENCY-1], b_q[LATENCY-1]});
   assign expected = ({{COEF_W{1'b0}}, a_q[LATENCY-1]} * {{COEF_W{1'b0}}, b_q[LATENCY-1]}) %
       PRODUCT_W'(Q);
+
+  // the quotient estimate (p >> 10) * 5039 >> 14 is floor(p / q) or one less
+  assign exact = {{COEF_W{1'b0}}, a_q[LATENCY-1]} * {{COEF_W{1'b0}}, b_q[LATENCY-1]};
+  assign estimate = PRODUCT_W'(((32'(exact) >> 10) * 32'd5039) >> 14);
+  assign corrected = exact - estimate * PRODUCT_W'(Q) >= PRODUCT_W'(Q);
+
+  cover_estimate_exact :
+  cover property (@(posedge clk) known && !corrected && exact >= PRODUCT_W'(Q));
+  cover_estimate_short :
+  cover property (@(posedge clk) known && corrected);
+  cover_largest_operand :
+  cover property (@(posedge clk) known && (a_q[LATENCY-1] == COEF_W'(Q - 1)
+      || b_q[LATENCY-1] == COEF_W'(Q - 1)));
 
   // immediate, so that the message shows the operands of the failing product
   always_ff @(posedge clk) begin

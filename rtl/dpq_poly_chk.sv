@@ -18,6 +18,7 @@ module dpq_poly_chk
     input logic cmd_done,
     input logic cmd_done_ctx,
     input logic cmd_done_flag,
+    input logic [NUM_CTX-1:0] cmd_abort,
     input logic [NUM_CTX-1:0] lock,
     input logic rd_part,
     input logic [BANKS-1:0] rd_en,
@@ -223,6 +224,17 @@ module dpq_poly_chk
   assert property (@(posedge clk) disable iff (!rst_n) count_q == '0 |-> lock == '0)
   else $error("poly: lock held with no command open");
 
+  // coverage
+  cover_command_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+  cover_command_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && count_q != '0);
+  cover_abort_running :
+  cover property (@(posedge clk) disable iff (!rst_n) count_q != '0 && cmd_abort[open_ctx_q[head_q]]);
+  cover_both_contexts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && count_q != '0 && cmd_ctx != open_ctx_q[head_q]);
+
 endmodule
 
 bind dpq_poly dpq_poly_chk u_chk (
@@ -238,6 +250,7 @@ bind dpq_poly dpq_poly_chk u_chk (
     .cmd_done(cmd.done),
     .cmd_done_ctx(cmd.done_ctx),
     .cmd_done_flag(cmd.done_flag),
+    .cmd_abort(cmd.abort),
     .lock(bank.lock),
     .rd_part(bank.rd_part),
     .rd_en(bank.rd_en),
