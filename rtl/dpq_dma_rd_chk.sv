@@ -51,9 +51,9 @@ module dpq_dma_rd_chk
   logic [      COUNT_W-1:0]              reads_total;
   logic                                  ar_fire;
   logic                                  r_end;
-  logic [       REQ-1:0]                 abort_outstanding;
-  logic [       REQ-1:0]                 buffer_full;
-  logic [       REQ-1:0]                 out_stall;
+  logic [          REQ-1:0]              abort_outstanding;
+  logic [          REQ-1:0]              buffer_full;
+  logic [          REQ-1:0]              out_stall;
 
   assign ar_fire = arvalid && arready;
   assign r_end   = rvalid && rready && rlast;

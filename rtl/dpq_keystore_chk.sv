@@ -62,12 +62,12 @@ module dpq_keystore_chk
     ) && full[SLOT_INDEX_W'(req_slot[port])];
     assign commit_allowed[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
         req_slot[port], req_queue[port]
-    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
-        && armed[SLOT_INDEX_W'(req_slot[port])];
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port]) &&
+        armed[SLOT_INDEX_W'(req_slot[port])];
     assign commit_stale[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
         req_slot[port], req_queue[port]
-    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
-        && !armed[SLOT_INDEX_W'(req_slot[port])];
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port]) &&
+        !armed[SLOT_INDEX_W'(req_slot[port])];
     assign commit_denied[port] = accepted[port] && (req_op[port] == KEY_COMMIT)
         && !commit_allowed[port];
     assign empty_read[port] = accepted[port] && req_need_full[port] && owns(

@@ -85,22 +85,25 @@ module dpq_spad_chk
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_queue
     for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
       assign entry_held[0][bank][entry] = held(
-          u_sampler.g_bank[bank].u_write_queue.head, u_sampler.g_bank[bank].u_write_queue.count,
-          entry);
+          u_sampler.g_bank[bank].u_write_queue.head,
+          u_sampler.g_bank[bank].u_write_queue.count,
+          entry
+      );
       assign entry_live[0][bank][entry] = u_sampler.g_bank[bank].u_write_queue.live[entry];
       assign entry_part[0][bank][entry] = u_sampler.g_bank[bank].u_write_queue.entry_part[entry];
       assign entry_held[1][bank][entry] = held(
-          u_sampler.g_bank[bank].u_read_queue.head, u_sampler.g_bank[bank].u_read_queue.count,
-          entry);
+          u_sampler.g_bank[bank].u_read_queue.head, u_sampler.g_bank[bank].u_read_queue.count, entry
+      );
       assign entry_live[1][bank][entry] = u_sampler.g_bank[bank].u_read_queue.live[entry];
       assign entry_part[1][bank][entry] = u_sampler.g_bank[bank].u_read_queue.entry_part[entry];
       assign entry_held[2][bank][entry] = held(
-          u_codec.g_bank[bank].u_write_queue.head, u_codec.g_bank[bank].u_write_queue.count,
-          entry);
+          u_codec.g_bank[bank].u_write_queue.head, u_codec.g_bank[bank].u_write_queue.count, entry
+      );
       assign entry_live[2][bank][entry] = u_codec.g_bank[bank].u_write_queue.live[entry];
       assign entry_part[2][bank][entry] = u_codec.g_bank[bank].u_write_queue.entry_part[entry];
       assign entry_held[3][bank][entry] = held(
-          u_codec.g_bank[bank].u_read_queue.head, u_codec.g_bank[bank].u_read_queue.count, entry);
+          u_codec.g_bank[bank].u_read_queue.head, u_codec.g_bank[bank].u_read_queue.count, entry
+      );
       assign entry_live[3][bank][entry] = u_codec.g_bank[bank].u_read_queue.live[entry];
       assign entry_part[3][bank][entry] = u_codec.g_bank[bank].u_read_queue.entry_part[entry];
     end
@@ -242,16 +245,20 @@ module dpq_spad_chk
 
     // the bank queues are searched whole, not only at their heads
     assert_scrub_leaves_no_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $fell(scrub_busy[part]) |-> !queued_parts[part]);
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        scrub_busy[part]
+    ) |-> !queued_parts[part]);
   end
 
   // coverage
   cover_scrub_meets_requests :
   cover property (@(posedge clk) disable iff (!rst_n) (scrub_busy & queued_parts) != '0);
   cover_scrub_ends_behind_lock :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ($fell(scrub_busy[0]) && dropped_parts[0]) || ($fell(scrub_busy[1]) && dropped_parts[1]));
+  cover property (@(posedge clk) disable iff (!rst_n) ($fell(
+      scrub_busy[0]
+  ) && dropped_parts[0]) || ($fell(
+      scrub_busy[1]
+  ) && dropped_parts[1]));
   cover_write_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) wq_full != '0);
   cover_read_queue_full :

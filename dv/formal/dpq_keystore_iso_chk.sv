@@ -69,8 +69,8 @@ module dpq_keystore_iso_chk
     ) && full[SLOT_INDEX_W'(req_slot[port])];
     assign commit_passes[port] = accepted[port] && (req_op[port] == KEY_COMMIT) && owns(
         req_slot[port], req_queue[port]
-    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port])
-        && armed[SLOT_INDEX_W'(req_slot[port])];
+    ) && (generation[SLOT_INDEX_W'(req_slot[port])] == req_gen[port]) &&
+        armed[SLOT_INDEX_W'(req_slot[port])];
     assign owner_checks[port] = accepted[port] && (req_op[port] == KEY_CHECK) && owns(
         req_slot[port], req_queue[port]
     );

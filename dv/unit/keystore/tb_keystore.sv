@@ -381,7 +381,7 @@ module tb_keystore;
     // unbind and bind in turn, one a cycle, ending with a bind to the same queue
     taken = 0;
     binding.valid = 1'b1;
-    binding.slot  = KEY_SLOT_W'(slot);
+    binding.slot = KEY_SLOT_W'(slot);
     binding.queue = QUEUE_W'(queue);
     binding.attach = 1'b0;
     while (taken < GEN_WRAP) begin

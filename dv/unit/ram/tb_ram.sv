@@ -78,16 +78,21 @@ module tb_ram;
   end
 
   // each bench reaches the wrapper configuration it is named for
-  initial begin
-    if ($bits(flop_1r1w.u_ram.g_flop.mem[0]) != 36 || $bits(flop_1rw.u_ram.g_flop.mem[0]) != 256
-        || $bits(macro_1r1w.u_ram.g_macro.tile_rd_data) != 64
-        || $bits(macro_1rw.u_ram.g_macro.tile_rdata) != 512
-        || $bits(tiles_1r1w.u_ram.g_macro.tile_rd_data) != 3 * 128
-        || $bits(tiles_1r1w.u_ram.g_macro.g_rows.rd_tile_q) != 2
-        || $bits(tiles_1rw.u_ram.g_macro.tile_rdata) != 2 * 512
-        || $bits(tiles_1rw.u_ram.g_macro.g_rows.rd_tile_q) != 1) begin
-      $fatal(1, "a bench does not reach its wrapper configuration");
+  function automatic void expect_width(string what, int unsigned width, int unsigned expected);
+    if (width != expected) begin
+      $fatal(1, "%s is %0d bits wide, expected %0d", what, width, expected);
     end
+  endfunction
+
+  initial begin
+    expect_width("1r1w flop row", $bits(flop_1r1w.u_ram.g_flop.mem[0]), 36);
+    expect_width("1rw flop row", $bits(flop_1rw.u_ram.g_flop.mem[0]), 256);
+    expect_width("1r1w macro outputs", $bits(macro_1r1w.u_ram.g_macro.tile_rd_data), 64);
+    expect_width("1rw macro outputs", $bits(macro_1rw.u_ram.g_macro.tile_rdata), 512);
+    expect_width("1r1w tiled outputs", $bits(tiles_1r1w.u_ram.g_macro.tile_rd_data), 3 * 128);
+    expect_width("1r1w tile select", $bits(tiles_1r1w.u_ram.g_macro.g_rows.rd_tile_q), 2);
+    expect_width("1rw tiled outputs", $bits(tiles_1rw.u_ram.g_macro.tile_rdata), 2 * 512);
+    expect_width("1rw tile select", $bits(tiles_1rw.u_ram.g_macro.g_rows.rd_tile_q), 1);
   end
 
   initial begin

@@ -15,13 +15,13 @@ module tb_ram_1r1w_bench #(
 
   typedef logic [WIDTH-1:0] word_t;
 
-  logic              rd_en;
-  logic [ADDR_W-1:0] rd_addr;
-  word_t             rd_data;
-  logic              wr_en;
-  logic [ADDR_W-1:0] wr_addr;
-  word_t             wr_data;
-  word_t             wr_mask;
+  logic               rd_en;
+  logic  [ADDR_W-1:0] rd_addr;
+  word_t              rd_data;
+  logic               wr_en;
+  logic  [ADDR_W-1:0] wr_addr;
+  word_t              wr_data;
+  word_t              wr_mask;
 
   dpq_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -38,7 +38,7 @@ module tb_ram_1r1w_bench #(
   );
 
   // reference array and the read data it predicts
-  word_t       reference[DEPTH];
+  word_t       reference      [DEPTH];
   word_t       expected;
   bit          expected_known;
   int unsigned reads_checked;
@@ -59,8 +59,11 @@ module tb_ram_1r1w_bench #(
     mask = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (lanes[lane]) begin
-        for (int unsigned bit_index = lane * LANE_W;
-             bit_index < (lane + 1) * LANE_W && bit_index < WIDTH; bit_index++) begin
+        for (
+            int unsigned bit_index = lane * LANE_W;
+            bit_index < (lane + 1) * LANE_W && bit_index < WIDTH;
+            bit_index++
+        ) begin
           mask[bit_index] = 1'b1;
         end
       end
@@ -157,13 +160,15 @@ module tb_ram_1r1w_bench #(
       int unsigned write_row;
       read_row  = $urandom_range(0, DEPTH - 1);
       write_row = ($urandom_range(0, 3) == 0) ? read_row : $urandom_range(0, DEPTH - 1);
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: mask = '1;
         1: mask = lane_mask($urandom_range(0, COMBINATIONS - 1));
         default: mask = random_word();
       endcase
-      step($urandom_range(0, 2) != 0, read_row, $urandom_range(0, 1) != 0, write_row,
-           random_word(), mask);
+      step($urandom_range(0, 2) != 0, read_row, $urandom_range(0, 1) != 0, write_row, random_word(),
+           mask);
     end
     read_all();
 

@@ -11,11 +11,11 @@ module tb_ram_1rw_bench #(
 
   typedef logic [WIDTH-1:0] word_t;
 
-  logic              en;
-  logic              we;
-  logic [ADDR_W-1:0] addr;
-  word_t             wdata;
-  word_t             rdata;
+  logic               en;
+  logic               we;
+  logic  [ADDR_W-1:0] addr;
+  word_t              wdata;
+  word_t              rdata;
 
   dpq_ram_1rw #(
       .DEPTH(DEPTH),
@@ -30,7 +30,7 @@ module tb_ram_1rw_bench #(
   );
 
   // reference array and the read data it predicts
-  word_t       reference[DEPTH];
+  word_t       reference        [DEPTH];
   word_t       expected;
   bit          expected_known;
   int unsigned reads_checked;

@@ -776,8 +776,9 @@ module tb_spad;
     wait_writes();
     poly_read_all(1'b0, 0, SLOTS);
     poly_read_all(1'b1, 0, SLOTS);
-    $display("scrub behind a lock: %0d queued lane requests of the scrubbed partition dropped, %0d checks",
-             4 * LANES, poly_reads_checked + responses_checked);
+    $display(
+        "scrub behind a lock: %0d queued lane requests of the scrubbed partition dropped, %0d checks",
+        4 * LANES, poly_reads_checked + responses_checked);
   endtask
 
   task automatic test_reset_traffic();
