@@ -28,8 +28,8 @@ First review
    * - 3
      - A slot rebound during a KeyGen to it received the old owner's seed, and a Decaps could read a slot rebound after its ownership check.
      - high
-     - Bind generation per slot, one arbiter for binds, reads and commits, ownership checked in the cycle of the RAM access, and a commit whose owner or generation changed writes nothing and returns ``SLOT_DENIED``.
-     - ``unit.keystore`` (rebind during a commit), ``top.slot_rebind``
+     - Bind generation per slot, one arbiter for binds, reads and commits, ownership checked in the cycle of the RAM access, and a commit whose owner or generation changed writes nothing and returns ``SLOT_DENIED``. Because the generation wraps, a commit also needs a check of the slot by its owner since its last bind or unbind.
+     - ``unit.keystore`` (rebind during a commit, a commit after 65,536 rebinds), ``top.slot_rebind``, ``make formal`` (``keystore_iso``)
    * - 4
      - Two KeyGen jobs to one slot could commit out of ring order, and a Decaps behind a KeyGen to its slot could read the old seed.
      - medium
