@@ -748,9 +748,8 @@ module tb_spad;
               0, '0);
     stream_op(codec, CODEC, 1'b1, 1'b1, CODEC_SLOT, addr, '1, random_lane_data(), 1'b0, 1'b1, 0,
               '0);
-    written = random_lane_data();
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      written[lane][0] = 1'b1;
+      written[lane] = coef_t'($urandom_range(1, Q - 1));
     end
     stream_op(sampler, SAMPLER, 1'b1, 1'b0, SAMPLER_SLOT, addr, '1, written, 1'b1, 1'b0,
               SAMPLER_SLOT, addr);
