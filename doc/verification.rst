@@ -46,8 +46,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 132 of 132 (100.0%)
      - 57 of 57 (100.0%)
    * - keystore
-     - 104 of 104 (100.0%)
-     - 59 of 59 (100.0%)
+     - 108 of 108 (100.0%)
+     - 61 of 61 (100.0%)
    * - poly
      - 237 of 237 (100.0%)
      - 60 of 60 (100.0%)
@@ -64,14 +64,14 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
    * - spad
-     - 155 of 155 (100.0%)
-     - 76 of 76 (100.0%)
-   * - RAM wrappers
-     - 8 of 8 (100.0%)
-     - 5 of 6 (83.3%)
+     - 165 of 165 (100.0%)
+     - 81 of 81 (100.0%)
+   * - RAM wrappers (ram)
+     - 20 of 20 (100.0%)
+     - 14 of 14 (100.0%)
    * - Total
-     - 2,764 of 2,790 (99.1%)
-     - 1,199 of 1,222 (98.1%)
+     - 2,790 of 2,816 (99.1%)
+     - 1,215 of 1,237 (98.2%)
 
 Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, completion unit, DMA engines and read FIFO, Keccak unit, key store, multiplier, polynomial unit, register file, sampler, scheduler and scratchpad carry cover properties. The checkers of the deficit counters and the sequencer carry none. The cover properties added to the checkers that had none are these:
 
@@ -157,7 +157,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s and each scratchpad proof about 12 minutes, most of it in the induction step.
+On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s and each scratchpad proof about 12 minutes, most of it in the induction step. After the bank queues began to drop every queued request of a scrubbed partition, the scratchpad proofs were run again one at a time while other jobs loaded the machine. ``spad_iso_sampler`` passed in 1,138 s and ``spad_iso_codec`` in 955 s, and an earlier run of ``spad_iso_codec`` was stopped undecided after 40 minutes.
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
 

@@ -85,7 +85,7 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 15.9% (weight 1), 7.6% (2), 6.0% (3), 4.1% to 2.7% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
 | Decaps cycle count, valid against tampered ciphertext | equal at ML-KEM-768 (key in memory and in a slot) and ML-KEM-1024 (key in a slot), measured at the sequencer | equal | `make test` (`unit.seq`) |
-| line and branch coverage of the RTL | 99.1% of lines, 98.1% of branches | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.1% of lines, 98.2% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
 The fairness target is missed for weights 1 to 3, and the scratchpad's layout is not clean. These, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
