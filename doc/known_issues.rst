@@ -40,11 +40,7 @@ Weaknesses
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
-- The 16-bit bind generation wraps, so a KeyGen to a slot that is rebound a multiple of 65,536 times while it runs would commit.
-- The scratchpad drops a scrubbed partition's queued stream requests only at the head of each bank queue. Requests queued behind another partition's requests that stay locked for more than 128 cycles could land after the scrub. In the engine the sampler and the codec give ``done`` only once their port has no write queued, and a job is scrubbed only after the ``done`` of its last command, so no request of a scrubbed partition is left queued. This rests on reasoning, not on a test.
-- The RAM wrappers have no unit testbench of their own. They are exercised through the scratchpad, DMA and key store tests, and their masked write is not covered.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
-- The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit and scratchpad carry no cover properties.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
 - The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase.

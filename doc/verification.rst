@@ -46,8 +46,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 132 of 132 (100.0%)
      - 57 of 57 (100.0%)
    * - keystore
-     - 104 of 104 (100.0%)
-     - 59 of 59 (100.0%)
+     - 108 of 108 (100.0%)
+     - 61 of 61 (100.0%)
    * - poly
      - 237 of 237 (100.0%)
      - 60 of 60 (100.0%)
@@ -64,16 +64,40 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
    * - spad
-     - 155 of 155 (100.0%)
-     - 76 of 76 (100.0%)
-   * - RAM wrappers
-     - 8 of 8 (100.0%)
-     - 5 of 6 (83.3%)
+     - 165 of 165 (100.0%)
+     - 81 of 81 (100.0%)
+   * - RAM wrappers (ram)
+     - 20 of 20 (100.0%)
+     - 14 of 14 (100.0%)
    * - Total
-     - 2,765 of 2,791 (99.1%)
-     - 1,200 of 1,223 (98.1%)
+     - 2,790 of 2,816 (99.1%)
+     - 1,215 of 1,237 (98.2%)
 
-Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. The checkers of the codec, Keccak, register file, sampler, scheduler and sequencer units carry cover properties. The checkers of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad carry none. The scheduler's grant-order covers and the deficit checker's six covers came after these figures, and a partial run (``python3 dv/coverage.py --only 'unit\.sched$'``) reached all of them.
+Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover properties
+   * - ``dpq_cpl_chk``
+     - a record write with a failed response, a parked record dropped by a halt or a drop, a record parked behind an older one of its queue, the parking store full, a record write held off
+   * - ``dpq_dma_rd_chk``
+     - eight reads outstanding, an address held off, a read beat with an error response, an abort with reads outstanding, a request waiting on a fully reserved buffer, an output stream held off
+   * - ``dpq_dma_rd_fifo_chk``
+     - the FIFO full, a pop while full, a flush with entries held
+   * - ``dpq_dma_wr_chk``
+     - a record write with a failed response, a data write error, an abort with writes outstanding, a full write buffer, an address, a data beat and a record held off
+   * - ``dpq_keystore_chk``
+     - a commit, a commit denied, a commit denied only because the slot was rebound since its owner's check, a ``KEY_EMPTY`` answer, a read that passes, a bind waiting behind a request
+   * - ``dpq_modmul_chk``
+     - a quotient estimate that is exact and one that is one short, an operand of 3328
+   * - ``dpq_poly_chk``
+     - a command held off, a command taken behind an open one, one taken for the other context, an abort of a running command
+   * - ``dpq_spad_chk``
+     - a scrub that meets queued requests of its partition, a scrub that ends with dropped requests still queued behind the other partition's, a full write queue, a full read queue, a full response buffer, a stream write and a stream read held off
+
+The scratchpad checker also asserts that no request of a partition being scrubbed is left to be carried out in any entry of any bank queue when the scrub ends.
 
 Exclusions
 ~~~~~~~~~~
@@ -106,7 +130,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - Depth
      - Result
      - Target
-   * - ``keystore_iso``: a read response carries seed data only for a read whose slot was bound to its queue and full, a commit writes the seed RAM only when the slot's owner and generation match, a read passes only on a slot whose seed was last written by the reading queue, and a seed committed by one queue never reaches a response to another queue
+   * - ``keystore_iso``: a read response carries seed data only for a read whose slot was bound to its queue and full, a commit writes the seed RAM only when the slot's owner and generation match and the owner has checked the slot since its last bind or unbind, a read passes only on a slot whose seed was last written by the reading queue, and a seed committed by one queue never reaches a response to another queue
      - ``dpq_keystore``
      - prove
      - 24
@@ -131,9 +155,9 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s (19 s when it was run alone after the key order was added) and each scratchpad proof about 12 minutes, most of it in the induction step.
+On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s (19 s when it was run alone after the key order was added) and each scratchpad proof about 12 minutes, most of it in the induction step. After the bank queues began to drop every queued request of a scrubbed partition, the scratchpad proofs were run again one at a time while other jobs loaded the machine. ``spad_iso_sampler`` passed in 1,138 s and ``spad_iso_codec`` in 955 s, and an earlier run of ``spad_iso_codec`` was stopped undecided after 40 minutes.
 
-The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed.
+The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
