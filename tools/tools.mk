@@ -5,3 +5,4 @@ ELAB_CMD := $(TOOLS_DIR)elab
 SYNTH_CMD := $(TOOLS_DIR)synth
 PNR_CMD := $(TOOLS_DIR)pnr
 PNR_TABLE_CMD := $(TOOLS_DIR)pnr_table
+GATE_CMD := $(TOOLS_DIR)gate
