@@ -54,6 +54,14 @@ elab:
 synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/constraints.sdc $(BUILD)/synth
 
+# gate-level checks of the netlist of make synth, outside CI; synthesis reruns when the RTL changed
+.PHONY: gate
+$(BUILD)/synth/$(TOP).v: $(RTL_F) $(shell cat $(RTL_F)) syn/constraints.sdc
+	$(MAKE) synth
+
+gate: $(BUILD)/synth/$(TOP).v
+	$(GATE_CMD) $< $(BUILD)/gate
+
 # layout unit by unit: the whole design is past the 40,000 cells a layout run may take, and so is
 # the sequencer, which goes as its context, seed store and stream router
 .PHONY: pnr

@@ -107,11 +107,16 @@ module tb_top
   logic drbg_ready;
   logic [NUM_QUEUES-1:0] irq;
 
+  // the synthesized netlist is the default build and takes no parameters
+`ifdef GATE_LEVEL
+  dpq_top dut (
+`else
   dpq_top #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
@@ -1005,6 +1010,9 @@ module tb_top
         // in_debt QUEUE 0|1: whether the queue's deficit is below zero, so a test knows its case
         expect_words(words, 3);
         checks++;
+`ifdef GATE_LEVEL
+        fail("in_debt reads the scheduler's internals, which the netlist does not keep");
+`else
         if (dut.u_sched.in_debt[dec(words[1])] != (dec(words[2]) != 0))
           fail($sformatf(
                "line %0d: queue %0d in debt %0d, expected %0d",
@@ -1019,6 +1027,7 @@ module tb_top
                    words[2]
                )
                ));
+`endif
       end
       "start_bound": begin
         // start_bound QUEUE LIMIT BUSY...: jobs each other queue started between the mark and

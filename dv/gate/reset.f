@@ -1,0 +1,4 @@
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeram7_64x256.sv
+dv/gate/tb_gate_reset.sv
+dv/tb/dpq_regs_dpi.c
