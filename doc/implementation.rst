@@ -35,4 +35,20 @@ The scratchpad (``dpq_spad``) misses: under ``make pnr`` the router ends with 3,
 
 The port delays are taken from the clock's edge at the unit's clock pin, while the unit's own clock tree delays its registers by 80 to 400 ps, so hold repair pads every input path by about that much: a large share of the gap between the two cell counts is these hold buffers. In the whole design a unit's inputs come from registers on the same clock tree, so these buffers measure the unit-level constraints, not the design.
 
+Gate-level simulation
+---------------------
+
+``make gate`` runs the netlist of ``make synth`` (the default build) in the simulator with the ASAP7 cell models and the project's own macro models. Timing checks are off, so every flop and every macro output starts unknown. The bound checkers reach into RTL internals that the netlist does not keep, so the file lists in ``dv/gate/`` leave ``rtl/dpq_chk.f`` out. Synthesis runs first only when the RTL has changed since the last netlist.
+
+===========  ========================================================================================  ==========================  ========
+test         check                                                                                     result                      run time
+===========  ========================================================================================  ==========================  ========
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model  pass, 5,616 cycles          43 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and   pass, 1,584 cycles, 309     13 s
+             ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of      reads
+             the 16 queue pages and of the privileged page read back with known data and response
+===========  ========================================================================================  ==========================  ========
+
+The whole of ``make gate`` took 57 s with the netlist already in place. With ``GATE_LEVEL`` defined the top-level testbench takes the netlist without parameters, and its script command ``in_debt``, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
+
 The fast corner's library has one timing group of the XOR and XNOR cells that the slow corner's lacks. The timer passes that group by and times those cells at the fast corner by their state-dependent groups.

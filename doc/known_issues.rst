@@ -24,7 +24,6 @@ Not yet built
 -------------
 
 - Layout of the sequencer's own logic and of the top level's wiring. The sequencer, at 47,736 cells, is past the 40,000 cells that one layout run may take, and no parameter makes it smaller, so ``make pnr`` lays out the context, seed store and stream router that it holds for each job context on their own.
-- The synthesized netlist of the whole design has not been run through a top-level test, nor started from unknown values to check that every control output is known after reset. Only the routed units of ``make pnr`` are proved equal to their RTL.
 
 Weaknesses
 ----------
@@ -33,6 +32,7 @@ Weaknesses
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets).
 - The 16-bit bind generation wraps, so a KeyGen to a slot that is rebound a multiple of 65,536 times while it runs would commit.
 - The scratchpad drops a scrubbed partition's queued stream requests only at the head of each bank queue. Requests queued behind another partition's requests that stay locked for more than 128 cycles could land after the scrub. In the engine the sampler and the codec give ``done`` only once their port has no write queued, and a job is scrubbed only after the ``done`` of its last command, so no request of a scrubbed partition is left queued. This rests on reasoning, not on a test.
+- The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The RAM wrappers have no unit testbench of their own. They are exercised through the scratchpad, DMA and key store tests, and their masked write is not covered.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry no cover properties.

@@ -55,7 +55,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 
 [doc/verification.rst](doc/verification.rst) describes the coverage, the proofs and the mutants.
 
-`make synth` synthesizes the default build at the slow corner. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
+`make synth` synthesizes the default build at the slow corner, and `make gate` runs its netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
@@ -80,6 +80,7 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | ML-KEM-768 Decaps latency, key in a slot | 10,502 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,044 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,552 cells, 36 macros, 43 ps of slack by the synthesis estimate of the layout | met | `make synth` |
+| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,616 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
 | layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 13 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
 
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 15.9% (weight 1), 7.6% (2), 6.0% (3), 4.1% to 2.7% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
