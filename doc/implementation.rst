@@ -40,14 +40,14 @@ Gate-level simulation
 
 ``make gate`` runs the netlist of ``make synth`` (the default build) in the simulator with the ASAP7 cell models and the project's own macro models. Timing checks are off, so every flop and every macro output starts unknown. The bound checkers reach into RTL internals that the netlist does not keep, so the file lists in ``dv/gate/`` leave ``rtl/dpq_chk.f`` out. Synthesis runs first only when the RTL has changed since the last netlist.
 
-===========  ========================================================================================  ==========================  ========
-test         check                                                                                     result                      run time
-===========  ========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model  pass, 5,616 cycles          43 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and   pass, 1,584 cycles, 309     13 s
-             ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of      reads
+===========  ==========================================================================================  ==========================  ========
+test         check                                                                                       result                      run time
+===========  ==========================================================================================  ==========================  ========
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,616 cycles          43 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     13 s
+             ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
-===========  ========================================================================================  ==========================  ========
+===========  ==========================================================================================  ==========================  ========
 
 The whole of ``make gate`` took 57 s with the netlist already in place. With ``GATE_LEVEL`` defined the top-level testbench takes the netlist without parameters, and its script command ``in_debt``, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
 
