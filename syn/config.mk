@@ -21,13 +21,24 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # pins on every track: some units have thousands of ports
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The scratchpad's 32 register files have all their pins along one long edge, and placed by
+# the macro placer they leave those edges boxed in. Place them by hand in columns with the pin
+# edges facing the cells, on a fixed die, and keep the ports off the sides behind the columns.
+ifeq ($(DESIGN_NAME),dpq_spad)
+export DIE_AREA = 0 0 197 166
+export CORE_AREA = 2 2 195 164
+export MACRO_PLACEMENT_TCL = $(syn_dir)spad_macros.tcl
+export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+else
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+endif
 
 # hold is repaired with some margin at the fast corner, with no cap on buffers after the clock tree
 export HOLD_SLACK_MARGIN = 20
