@@ -34,6 +34,7 @@ export DIE_AREA = 0 0 197 166
 export CORE_AREA = 2 2 195 164
 export MACRO_PLACEMENT_TCL = $(syn_dir)spad_macros.tcl
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+export POST_DETAIL_ROUTE_TCL = $(syn_dir)route_repair.tcl
 else
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
