@@ -3,7 +3,7 @@ Implementation
 
 ``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 186,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so the three units that it holds for each of its two job contexts go through in its place: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The sequencer's own logic around them and the top level's wiring are not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
 
-Every unit is laid out from the same two files. ``syn/constraints.sdc`` sets a 1876 ps clock (533 MHz) with 50 ps of uncertainty, and on every port but the clock a delay of 375 ps (a fifth of the period) for setup and 20 ps for hold. ``syn/config.mk`` holds the layout settings: 40% core utilization, a halo around the macros of 8 um on the sides that carry their pins and 2 um above and below, pins on every track, hold repaired with 20 ps of margin, and the slow corner WC (0.63 V, 100 C) and fast corner BC (0.77 V, 25 C). Its hooks are ``syn/hold.tcl``, which repairs hold after the clock tree with no cap on buffers, and ``syn/report.tcl``, which writes the figures below after extraction.
+Every unit is laid out from the same two files. ``syn/constraints.sdc`` sets a 1876 ps clock (533 MHz) with 50 ps of uncertainty, and on every port but the clock a delay of 375 ps (a fifth of the period) for setup and 20 ps for hold. ``syn/config.mk`` holds the layout settings: 40% core utilization (every unit but the scratchpad, below), a halo around the macros of 8 um on the sides that carry their pins and 2 um above and below, pins on every track, hold repaired with 20 ps of margin, and the slow corner WC (0.63 V, 100 C) and fast corner BC (0.77 V, 25 C). Its hooks are ``syn/hold.tcl``, which repairs hold after the clock tree with no cap on buffers, and ``syn/report.tcl``, which writes the figures below after extraction.
 
 A unit passes when every net is routed, the router ends with no violation, setup and hold have no negative slack at either corner, and the routed netlist is proved equal to the unit as written. The equivalence check runs in replace mode with registers free: every power-up state of the routed netlist acts as some state of the design. Where the RTL holds a constant x or an index that can pass an array's end, the check lets that x take any value, and the table says so. ``make pnr`` fails unless every unit passes.
 
@@ -25,13 +25,15 @@ dpq_poly       9324               13221           0       yes               0   
 dpq_dma_rd     12841              25326           2       yes               0     275 / 0                  72 / 0                  797 / 0                  11 / 0                  equivalent (x as any value)
 dpq_dma_wr     19858              36906           0       yes               0     334 / 0                  94 / 0                  862 / 0                  20 / 0                  equivalent (x as any value)
 dpq_sched      30775              53834           0       yes               0     53 / 0                   49 / 0                  801 / 0                  17 / 0                  equivalent (x as any value)
-dpq_spad       25662              not measured    32      no (flow exit 2)  3150  not measured             not measured            not measured             not measured            not run
+dpq_spad       25662              54711           32      yes               0     241 / 0                  81 / 0                  698 / 0                  1 / 0                   equivalent
 dpq_seq_ctx    5520               10408           0       yes               0     392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
 dpq_seed       14544              25931           0       yes               0     279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
 dpq_seq_route  4168               7346            0       yes               0     359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 
-The scratchpad (``dpq_spad``) misses: under ``make pnr`` the router ends with 3,150 violations, nine in ten of them spacing, end-of-line and short faults on metal 4 at the pins of its 32 register-file macros, where it finds the pins boxed in and more nets than tracks along the macros' edges; which of the macros' blockages, the power straps or the crowd of nets boxes them in was not found. Every net has wires, but the extraction refuses the shorted layout, so the unit has no slack after extraction and no equivalence check. By the estimate after global routing in the same run its worst slack over both corners is 149 ps for setup and 20 ps for hold. Trial runs at 30% utilization, and with wires allowed between the tracks, ended with as many violations. It is listed under missed targets in ``doc/known_issues.rst``.
+The scratchpad (``dpq_spad``) is the one unit with settings of its own, kept in the same ``syn/config.mk`` under its name. Its 32 register files (``fakeregfile_128x64``, 8.36 by 33.6 um) have every signal pin on metal 4 along one long edge, three tracks apart, and about half of the pins lie level with the end of one of the macro's own metal 4 power straps, 24 nm inside the edge. Placed by the macro placer, these pins ended with 3,150 router violations. The unit is therefore laid out on a fixed die of 197 by 166 um, with its ports on the top and bottom edges only, and ``syn/spad_macros.tcl`` places the macros in four channels of cells, one for each half of a partition's banks. Each channel has a column of four macros turned MY on its left and a column of four in R0 on its right, so that every pin edge faces the cells, and the two macros of a bank face each other across the channel. Every macro is placed with its pins on metal 4 tracks and halfway between two metal 5 tracks. With a metal 5 track over the pins the router drops its vias onto them, within spacing of the strap ends, and in a trial of the first two router iterations that arrangement left some 4,200 spacing violations on metal 4 against some 2,000 in this one.
+
+The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing, rips up the signal nets that its markers still name and routes them again, up to three times. In the run of the table the router left three violations on one net at a pin of a register file, and one round of repair removed them.
 
 The port delays are taken from the clock's edge at the unit's clock pin, while the unit's own clock tree delays its registers by 80 to 400 ps, so hold repair pads every input path by about that much: a large share of the gap between the two cell counts is these hold buffers. In the whole design a unit's inputs come from registers on the same clock tree, so these buffers measure the unit-level constraints, not the design.
 

@@ -18,7 +18,6 @@ Missed targets
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 15.9% for weight 1, 7.6% for weight 2 and 6.0% for weight 3 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 4 to 8 stay within it.
 - A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 15.4% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its deficit, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
-- Layout of the scratchpad (``dpq_spad``): the router ends with 3,150 violations, most of them spacing and shorts on metal 4 at the pins of its 32 register-file macros, so the unit has no clean layout, no slack after extraction and no equivalence check (``make pnr``). The pins lie three tracks apart along the macros' long edges, where the router finds them boxed in and more nets than tracks; an 8 um halo on those edges did not clear them, and what boxes them in was not found. Macros turned with their pin edges toward the cells, power straps kept off those edges, or a layout per partition are the next things to try.
 
 Not yet built
 -------------

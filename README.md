@@ -81,7 +81,7 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,044 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,552 cells, 36 macros, 43 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,616 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
-| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 13 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
+| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 14 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` |
 
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 15.9% (weight 1), 7.6% (2), 6.0% (3), 4.1% to 2.7% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
