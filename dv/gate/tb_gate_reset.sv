@@ -186,10 +186,11 @@ module tb_gate_reset;
               }
           )) begin
         errors++;
-        $error("cycle %0d: unknown control output: axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, drbg %b, irq %b",
-               cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-               s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
-               m_axi_rready, drbg_ready, irq);
+        $error(
+            "cycle %0d: unknown control output: axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, drbg %b, irq %b",
+            cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+            m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, drbg_ready,
+            irq);
       end
     end
   end
@@ -235,7 +236,7 @@ module tb_gate_reset;
 
   initial begin
     logic [31:0] status;
-    logic [ 1:0] response;
+    logic [1:0] response;
     int unsigned waited;
     logic [2:0] priv;
 

@@ -107,16 +107,11 @@ module tb_top
   logic drbg_ready;
   logic [NUM_QUEUES-1:0] irq;
 
-  // the synthesized netlist is the default build and takes no parameters
-`ifdef GATE_LEVEL
-  dpq_top dut (
-`else
   dpq_top #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH)
   ) dut (
-`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
