@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The scratchpad's row comes from its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4``, run after its settings were added, and the other rows from an earlier run, since the scratchpad's settings leave every other unit's as they were.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -45,12 +45,12 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,616 cycles          43 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     13 s
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,616 cycles          11 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     8 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========
 
-The whole of ``make gate`` took 57 s with the netlist already in place. With ``GATE_LEVEL`` defined the top-level testbench takes the netlist without parameters, and its script command ``in_debt``, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
+The whole of ``make gate`` took 20 s with the netlist already in place (a first run beside a layout job took 57 s). The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
 
 The fast corner's library has one timing group of the XOR and XNOR cells that the slow corner's lacks. The timer passes that group by and times those cells at the fast corner by their state-dependent groups.
