@@ -32,6 +32,7 @@ Weaknesses
 - The 16-bit bind generation wraps, so a KeyGen to a slot that is rebound a multiple of 65,536 times while it runs would commit.
 - The scratchpad drops a scrubbed partition's queued stream requests only at the head of each bank queue. Requests queued behind another partition's requests that stay locked for more than 128 cycles could land after the scrub. In the engine the sampler and the codec give ``done`` only once their port has no write queued, and a job is scrubbed only after the ``done`` of its last command, so no request of a scrubbed partition is left queued. This rests on reasoning, not on a test.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
+- The scratchpad's layout is clean only after ``syn/route_repair.tcl`` reroutes the nets that the router leaves with violations (three on one net in the run shown in Implementation, Results). The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. Its fast-corner hold slack is 1 ps.
 - The RAM wrappers have no unit testbench of their own. They are exercised through the scratchpad, DMA and key store tests, and their masked write is not covered.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry no cover properties.
