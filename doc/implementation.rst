@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The scratchpad's row comes from its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4``, run after its settings were added, and the other rows from an earlier run, since the scratchpad's settings leave every other unit's as they were.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The scratchpad's row comes from its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4`` (16 minutes), run after its settings were added, and the other rows from an earlier run, since the scratchpad's settings leave every other unit's as they were. The same unit run again with two cores, as ``make pnr`` runs it, gave the same figures in 20 minutes.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
