@@ -21,7 +21,6 @@ Missed targets
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
 - A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 17.3% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its balance, after at most one job of each queue out of debt, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
-- Layout of the scratchpad (``dpq_spad``): the router ends with 3,150 violations, most of them spacing and shorts on metal 4 at the pins of its 32 register-file macros, so the unit has no clean layout, no slack after extraction and no equivalence check (``make pnr``). The pins lie three tracks apart along the macros' long edges, where the router finds them boxed in and more nets than tracks; an 8 um halo on those edges did not clear them, and what boxes them in was not found. Macros turned with their pin edges toward the cells, power straps kept off those edges, or a layout per partition are the next things to try.
 - Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.01% for weight 1 and 5.70% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.24% or less.
 - The cycle count of KeyGen and Encaps depends on the matrix seed rho beyond the number of SHAKE128 blocks that SampleNTT takes, by up to 3 cycles on an idle engine (``make test``, tests ``top.ct_keygen`` and ``top.ct_encaps_ek``). The specification's Timing and secrets section allows only the block count. The same seed differences appear in KeyGen, where sigma is secret, and in Encaps, where only rho and the public t are shared with that KeyGen, so the extra dependence is on public data and no secret was seen to change a count.
 
@@ -29,7 +28,6 @@ Not yet built
 -------------
 
 - Layout of the top level's wiring. The whole design is past the 40,000 cells that one layout run may take, so ``make pnr`` lays out each unit on its own, the sequencer as its context, seed store, stream router and issue logic. The wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized by ``make synth`` but not laid out.
-- The synthesized netlist of the whole design has not been run through a top-level test, nor started from unknown values to check that every control output is known after reset. Only the routed units of ``make pnr`` are proved equal to their RTL.
 
 Weaknesses
 ----------
@@ -40,6 +38,8 @@ Weaknesses
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
+- The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
+- The scratchpad's layout is clean only after ``syn/route_repair.tcl`` reroutes the nets that the router leaves with violations (three on one net in the run shown in Implementation, Results). The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. Its fast-corner hold slack is 1 ps.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.

@@ -1277,6 +1277,9 @@ module tb_top
         // in_debt QUEUE 0|1: whether the queue's deficit is below zero, so a test knows its case
         expect_words(words, 3);
         checks++;
+`ifdef GATE_LEVEL
+        fail("in_debt reads the scheduler's internals, which the netlist does not keep");
+`else
         if (dut.u_sched.in_debt[dec(words[1])] != (dec(words[2]) != 0))
           fail($sformatf(
                "line %0d: queue %0d in debt %0d, expected %0d",
@@ -1291,6 +1294,7 @@ module tb_top
                    words[2]
                )
                ));
+`endif
       end
       "start_bound": begin
         // start_bound QUEUE LIMIT BUSY...: jobs each other queue started between the mark and

@@ -55,7 +55,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 
 [doc/verification.rst](doc/verification.rst) describes the coverage, the proofs, the mutants and the constrained-random test. `make regress`, outside CI, runs more seeds of the random test, and `make perf`, also outside CI, runs the long measurements of the whole engine (fairness and sustained throughput), which that page describes too.
 
-`make synth` synthesizes the default build at the slow corner. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
+`make synth` synthesizes the default build at the slow corner, and `make gate` runs its netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
@@ -81,7 +81,8 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,047 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,076 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,298 cells, 36 macros, 53 ps of slack by the synthesis estimate of the layout | met | `make synth` |
-| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 14 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
+| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,616 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
+| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 15.01% (weight 1), 5.70% (2), 4.24% (3), 3.78% to 1.82% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
