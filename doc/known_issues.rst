@@ -7,8 +7,6 @@ Failing tests
 -------------
 
 - ``test:unit.fairness``: the weighted-fairness measurement at the scheduler misses the 5% target for weights 1 to 3, with worst window errors of 15.9%, 7.6% and 6.0%. A weight-1 queue has about 13 jobs in a window of 1,000 records, so one job more or less moves its share by several percent.
-- ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,876 to 2,879 cycles at ML-KEM-512, 4,546 to 4,548 at ML-KEM-768, 6,420 to 6,423 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
-- ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 to 3, with worst errors of 14.45%, 8.40% and 5.25% (``make perf``).
 
 Failing proofs
@@ -23,7 +21,6 @@ Missed targets
 - A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 15.4% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its deficit, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
 - Layout of the scratchpad (``dpq_spad``): the router ends with 3,150 violations, most of them spacing and shorts on metal 4 at the pins of its 32 register-file macros, so the unit has no clean layout, no slack after extraction and no equivalence check (``make pnr``). The pins lie three tracks apart along the macros' long edges, where the router finds them boxed in and more nets than tracks; an 8 um halo on those edges did not clear them, and what boxes them in was not found. Macros turned with their pin edges toward the cells, power straps kept off those edges, or a layout per partition are the next things to try.
 - Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 14.45% for weight 1, 8.40% for weight 2 and 5.25% for weight 3 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 4 to 8 stay within it, at 4.19% or less.
-- The cycle count of KeyGen and Encaps depends on the matrix seed rho beyond the number of SHAKE128 blocks that SampleNTT takes, by up to 3 cycles on an idle engine (``make test``, tests ``top.ct_keygen`` and ``top.ct_encaps_ek``). The specification's Timing and secrets section allows only the block count. The same seed differences appear in KeyGen, where sigma is secret, and in Encaps, where only rho and the public t are shared with that KeyGen, so the extra dependence is on public data and no secret was seen to change a count.
 
 Not yet built
 -------------
