@@ -35,7 +35,9 @@ module dpq_sampler_chk
 );
 
   localparam int unsigned BEAT_BYTES = STREAM_W / 8;
-  localparam int unsigned BLOCK_REQUESTS = 168 / 6;
+  localparam int unsigned SHAKE128_BLOCK_BYTES = 168;
+  localparam int unsigned NTT_TAKE = 6;
+  localparam int unsigned BLOCK_REQUESTS = SHAKE128_BLOCK_BYTES / NTT_TAKE;
   localparam int unsigned CBD_REQUESTS = N / LANES;
   localparam int unsigned REQUEST_COUNT_W = 16;
 
