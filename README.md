@@ -75,10 +75,10 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| ML-KEM-768 Encaps latency | 5,101 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
-| ML-KEM-768 Decaps latency, key in memory | 7,712 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
-| ML-KEM-768 Decaps latency, key in a slot | 10,502 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
-| sustained ML-KEM-768 Encaps, all queues backlogged | 4,044 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
+| ML-KEM-768 Encaps latency | 5,133 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
+| ML-KEM-768 Decaps latency, key in memory | 7,744 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
+| ML-KEM-768 Decaps latency, key in a slot | 10,648 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged | 4,121 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,073 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,552 cells, 36 macros, 43 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 13 of 14 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL; the scratchpad ends with 3,150 router violations | every unit routed, clean, met and proved equal | `make pnr` |
@@ -90,16 +90,15 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | line and branch coverage of the RTL | 99.1% of lines, 98.1% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
-Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time and the secret inputs changed while the matrix seed rho stays fixed. Every count of a row and parameter set was equal, except where the row says otherwise.
+Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
-| KeyGen, key to memory | three z with one d | 2,877 | 4,546 | 6,423 | `make test` (`top.ct_keygen`) |
-| KeyGen, key to a slot | two z with one d | 2,565 | 4,076 | 5,794 | `make test` (`top.ct_decaps_slot`) |
-| Encaps | four m with one ek | 3,448 | 5,101 | 7,010 | `make test` (`top.ct_encaps`) |
-| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,388 | 7,712 | 10,301 | `make test` (`top.ct_decaps`) |
-| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 6,927 | 10,502 | 15,060 | `make test` (`top.ct_decaps_slot`) |
-
-KeyGen seeds d of different rho whose matrices take the same SHAKE128 blocks entry by entry, and Encaps with the public keys of those seeds, give counts up to 3 cycles apart (`top.ct_keygen`, `top.ct_encaps_ek`). This follows rho, which is public, but the specification allows only the block count.
+| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,911 | 4,588 | 6,484 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,596 | 4,116 | 5,856 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,472 | 5,133 | 7,049 | `make test` (`top.ct_encaps`) |
+| Encaps | one m with the ek of the three d of the KeyGen row | 3,472 | 5,133 | 7,049 | `make test` (`top.ct_encaps_ek`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,412 | 7,744 | 10,340 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,030 | 10,648 | 15,160 | `make test` (`top.ct_decaps_slot`) |
 
 The fairness target is missed for weights 1 to 3, and the scratchpad's layout is not clean. These, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
