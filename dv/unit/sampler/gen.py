@@ -167,18 +167,20 @@ def main():
     # Two matrix seeds with the same block count but the 256th coefficient at different places in
     # their last block take the same cycle count, with no stalls and with a fixed stall pattern. Each
     # follows a SampleNTT, whose stop delays the source's first beat by a cycle.
-    timing_seeds = {}
-    for number in range(16):
-        seed = mlkem.matrix_seed(bytes([0x5C] * 32), number % 4, number // 4)
+    timing_seeds = {3: {}, 4: {}}
+    for number in range(4096):
+        seed = mlkem.matrix_seed(bytes([0x5C] * 32), number % 64, number // 64)
         result = mlkem.sample_ntt(seed)
-        if result.blocks == 3:
-            timing_seeds.setdefault(result.triples, seed)
-    early, late = min(timing_seeds), max(timing_seeds)
-    assert late - early >= 8
-    for backpressure in (0, 2):
-        for turn, triples in enumerate((early, late)):
-            seeded_ntt(builder, f"ntt_time_{backpressure}_{triples}", 0, 13, timing_seeds[triples],
-                       backpressure=backpressure, cycle_limit=-1 if turn else 0)
+        if result.blocks in timing_seeds:
+            timing_seeds[result.blocks].setdefault(result.triples, seed)
+    for blocks, by_triples in timing_seeds.items():
+        early, late = min(by_triples), max(by_triples)
+        assert late - early >= 4
+        for backpressure in (0, 2):
+            for turn, triples in enumerate((early, late)):
+                seeded_ntt(builder, f"ntt_time_{blocks}_blocks_{backpressure}_{triples}", 0, 13,
+                           by_triples[triples], backpressure=backpressure,
+                           cycle_limit=-1 if turn else 0)
 
     # SamplePolyCBD for eta 2 and 3
     for eta in (2, 3):
