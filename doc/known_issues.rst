@@ -32,7 +32,7 @@ Weaknesses
 ----------
 
 - ``make test`` measures fairness only at the scheduler's unit testbench, with modelled job lengths taken from the top-level latency tests. The whole engine is measured by ``make perf``, which runs outside CI, with one weight arrangement, one memory timing and one seed. The top-level scoreboard checks each record's ``CYCLES`` only against the time from its descriptor fetch to its record, not exactly.
-- The constant-time tests run one job at a time with one memory timing (100 cycles, no DRBG stalls). The KeyGen and Encaps comparisons over different seeds use seeds whose every matrix entry takes three SHAKE128 blocks, and no two seeds with a four-block entry were compared.
+- The constant-time tests run one job at a time with one memory timing (100 cycles, no DRBG stalls). The KeyGen and Encaps comparisons over different seeds at the ports use seeds whose every matrix entry takes three SHAKE128 blocks. Seeds of four blocks are compared only in the sampler's unit testbench.
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets).
 - The 16-bit bind generation wraps, so a KeyGen to a slot that is rebound a multiple of 65,536 times while it runs would commit.
 - The scratchpad drops a scrubbed partition's queued stream requests only at the head of each bank queue. Requests queued behind another partition's requests that stay locked for more than 128 cycles could land after the scrub. In the engine the sampler and the codec give ``done`` only once their port has no write queued, and a job is scrubbed only after the ``done`` of its last command, so no request of a scrubbed partition is left queued. This rests on reasoning, not on a test.
