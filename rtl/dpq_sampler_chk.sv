@@ -201,6 +201,8 @@ module dpq_sampler_chk
   cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
   cover_stop :
   cover property (@(posedge clk) disable iff (!rst_n) live_q && !stop_q && squeeze_stop);
+  cover_empty_request :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready && wr_en == '0);
 
 endmodule
 
