@@ -226,7 +226,7 @@ module dpq_sampler
 
   // SampleNTT runs to the end of the block that completes the polynomial, so that its length
   // follows the block count alone and not where the 256th coefficient falls in the block
-  assign reach_end = ntt_q ? (reach_full && cand_block_end_q) : reach_full;
+  assign reach_end  = ntt_q ? (reach_full && cand_block_end_q) : reach_full;
 
   always_ff @(posedge clk) begin
     if (load_write) begin

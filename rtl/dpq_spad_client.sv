@@ -72,7 +72,7 @@ module dpq_spad_client
     end
   end
 
-  // With uniform writes every request takes an entry in every bank queue, and the entries with no
+  // with uniform writes every request takes an entry in every bank queue, and the entries with no
   // lane wait for a port like writes and then write nothing. Queue levels and ready then follow
   // the request times alone, not the lanes' banks, which depend on the data.
   always_comb begin
