@@ -109,14 +109,14 @@ module dpq_spad_client
     if (UNIFORM_WRITES) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         wq_push[bank] = wr_fire;
-        wq_push_entry[bank] = {1'b0, port.wr_part, ROW_W'(0), COEF_W'(0)};
+        wq_push_entry[bank] = {port.wr_part, 1'b0, ROW_W'(0), COEF_W'(0)};
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (port.wr_en[lane]) begin
         wq_push[wr_lane_bank[lane]] = wr_fire;
         wq_push_entry[wr_lane_bank[lane]] = {
-          1'b1, port.wr_part, wr_lane_row[lane], port.wr_data[lane]
+          port.wr_part, 1'b1, wr_lane_row[lane], port.wr_data[lane]
         };
       end
       rq_push[rd_lane_bank[lane]] = rd_fire;
@@ -170,7 +170,7 @@ module dpq_spad_client
         .full      (rq_full[bank])
     );
 
-    assign {wr_head_write[bank], wr_head_part[bank], wr_head_row[bank], wr_head_data[bank]} =
+    assign {wr_head_part[bank], wr_head_write[bank], wr_head_row[bank], wr_head_data[bank]} =
         wq_head_entry[bank];
     assign rd_head_part[bank] = rq_head_entry[bank][RD_ENTRY_W-1];
     assign rd_head_row[bank] = rq_head_entry[bank][RETURN_TAG_W+:ROW_W];

@@ -340,7 +340,7 @@ module fv_spad
             logic [WR_ENTRY_W-1:0] write;
             write = wq_data[client][bank][wq_head[client][bank]+2'(unsigned'(entry))];
             if (entry < int'(wq_count[client][bank])) begin
-              assert (!write[WR_ENTRY_W-1] || write[WR_ENTRY_W-2] == secret_part
+              assert (!write[WR_ENTRY_W-2] || write[WR_ENTRY_W-1] == secret_part
                   || write[COEF_W-1:0] != secret);
             end
           end
