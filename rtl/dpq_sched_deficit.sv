@@ -35,20 +35,22 @@ module dpq_sched_deficit
 
   logic signed [BALANCE_W-1:0] balance_q[NUM_QUEUES];
 
-  // refill credit, the same for every weight in balance units
+  // refill credit, the same for every weight in balance units. The quantum is registered before
+  // the multiply because it arrives late from the register file, and the credit counts as
+  // changing for the one cycle in which it is stale.
+  logic [QUANTUM_W-1:0] quantum_q;
   logic [CREDIT_W-1:0] credit_q;
-  logic [CREDIT_W-1:0] credit_next;
   logic credit_changed_q;
-
-  assign credit_next = CREDIT_W'(quantum) * CREDIT_W'(WEIGHT_LCM);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      quantum_q <= '0;
       credit_q <= '0;
       credit_changed_q <= 1'b1;
     end else begin
-      credit_q <= credit_next;
-      credit_changed_q <= credit_next != credit_q;
+      quantum_q <= quantum;
+      credit_q <= CREDIT_W'(quantum_q) * CREDIT_W'(WEIGHT_LCM);
+      credit_changed_q <= quantum != quantum_q;
     end
   end
 
