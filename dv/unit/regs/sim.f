@@ -3,4 +3,5 @@ rtl/dpq_qcfg_if.sv
 rtl/dpq_bind_if.sv
 rtl/dpq_regs.sv
 rtl/dpq_regs_chk.sv
+dv/formal/dpq_regs_iso_chk.sv
 dv/unit/regs/tb_regs.sv
