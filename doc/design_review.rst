@@ -24,12 +24,12 @@ First review
      - A round-robin pointer that moved every cycle let one queue start two jobs before a newly active queue.
      - high
      - The grant pointer moves only while a context is free, starts one job and moves past it.
-     - ``unit.sched`` (start bound with equal weights); the formal proof is not yet written
+     - ``unit.sched`` (start bound with equal weights), ``make formal`` (``sched_start``)
    * - 3
      - A slot rebound during a KeyGen to it received the old owner's seed, and a Decaps could read a slot rebound after its ownership check.
      - high
      - Bind generation per slot, one arbiter for binds, reads and commits, ownership checked in the cycle of the RAM access, and a commit whose owner or generation changed writes nothing and returns ``SLOT_DENIED``.
-     - ``unit.keystore`` (rebind during a commit), ``top.slot_rebind``
+     - ``unit.keystore`` (rebind during a commit), ``top.slot_rebind``, ``make formal`` (``keystore_iso``)
    * - 4
      - Two KeyGen jobs to one slot could commit out of ring order, and a Decaps behind a KeyGen to its slot could read the old seed.
      - medium
@@ -69,7 +69,7 @@ First review
      - Budget and timing slips: five additions for Encaps, a one-stage Compress, a 13-bit Karatsuba product, a multiplier fed straight from RAM.
      - medium
      - Budgets corrected, Compress in two stages, middle-product sums reduced first, RAM outputs registered before the multiplier.
-     - ``make synth`` (met by the synthesis estimate of the layout); place and route is not yet run
+     - ``make synth`` (met by the synthesis estimate of the layout), ``make pnr`` (13 of 14 units routed clean, met at both corners and proved equal to their RTL; the scratchpad's layout has router violations, a known issue)
 
 Second review
 -------------
@@ -92,7 +92,7 @@ Second review
      - Two records of one queue could be in flight at once. When the older write failed and the younger succeeded, a restart at the older index ran the younger descriptor twice, and a repeated KeyGen to a slot replaced a published key.
      - high
      - A queue's next record is issued only after the previous record's OKAY response, and the halt is reported only when the queue's jobs and record writes are gone.
-     - ``unit.cpl`` and the top-level protocol checker (one record write in flight per queue), ``top.halt_record``
+     - ``unit.cpl`` and the top-level protocol checker (one record write in flight per queue), ``top.halt_record``, ``make formal`` (``cpl_order``)
    * - 14
      - Two jobs of one queue overlap, so an Encaps could read an ek before the KeyGen ahead of it had written it, with status OK.
      - medium
@@ -102,7 +102,7 @@ Second review
      - The start bound was promised only for a queue with no debt, while the requirement has no such condition: a queue that ended a long job in debt waited for several jobs of each other queue.
      - medium
      - A queue that becomes backlogged from idle gets a first-job pass that makes its head eligible once whatever its deficit, and the job is charged as usual.
-     - ``unit.sched`` (start bound), ``top.start_bound`` and ``top.start_bound_debt`` (a newcomer in debt from a KeyGen-1024 and a Decaps-1024); the formal proof is not yet written
+     - ``unit.sched`` (start bound), ``top.start_bound`` and ``top.start_bound_debt`` (a newcomer in debt from a KeyGen-1024 and a Decaps-1024), ``make formal`` (``sched_start``)
    * - 16
      - Ring indices without a lap bit made a full ring look empty and left the phase of a restarted record ambiguous.
      - medium
