@@ -13,6 +13,7 @@ rtl/dpq_seq_decode.sv
 rtl/dpq_seq_ctx.sv
 rtl/dpq_seq.sv
 rtl/dpq_seq_chk.sv
+dv/formal/dpq_seq_iso_chk.sv
 rtl/dpq_keccak_pkg.sv
 rtl/dpq_keccak_round.sv
 rtl/dpq_keccak.sv
