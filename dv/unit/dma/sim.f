@@ -10,6 +10,7 @@ rtl/dpq_dma_wr.sv
 rtl/dpq_dma_rd_fifo_chk.sv
 rtl/dpq_dma_rd_chk.sv
 rtl/dpq_dma_wr_chk.sv
+dv/formal/dpq_dma_wr_iso_chk.sv
 dv/unit/dma/tb_dma_pkg.sv
 dv/unit/dma/tb_dma_mem.sv
 dv/unit/dma/tb_dma_bench.sv
