@@ -1,9 +1,9 @@
 [options]
-mode prove
-depth 3
+mode bmc
+depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -U SYNTHESIS --top fv_dma_wr dpq_pkg.sv dpq_dmacmd_if.sv dpq_stream_if.sv dpq_rec_if.sv dpq_dma_rd_fifo.sv dpq_dma_wr.sv dpq_dma_wr_iso_chk.sv fv_dma_wr.sv

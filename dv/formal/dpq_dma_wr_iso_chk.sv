@@ -175,22 +175,22 @@ module dpq_dma_wr_iso_chk
   end
 
   assert_known_id :
-  assert property (@(posedge clk) !rst_n || !past_valid || !awvalid || aw_source != SOURCE_NONE);
+  assert property (@(posedge clk) !rst_n || !awvalid || aw_source != SOURCE_NONE);
 
   assert_data_after_address :
-  assert property (@(posedge clk) !rst_n || !past_valid || !wvalid || order_count != '0);
+  assert property (@(posedge clk) !rst_n || !wvalid || order_count != '0);
 
   assert_context_user :
-  assert property (@(posedge clk) !rst_n || !past_valid || context_user);
+  assert property (@(posedge clk) !rst_n || context_user);
 
   assert_record_user :
-  assert property (@(posedge clk) !rst_n || !past_valid || record_user);
+  assert property (@(posedge clk) !rst_n || record_user);
 
   assert_record_data :
-  assert property (@(posedge clk) !rst_n || !past_valid || record_beat_matches);
+  assert property (@(posedge clk) !rst_n || record_beat_matches);
 
   assert_data_own_stream :
-  assert property (@(posedge clk) !rst_n || !past_valid || !wvalid || !secret_in_beat
+  assert property (@(posedge clk) !rst_n || !wvalid || !secret_in_beat
       || w_source == secret_source);
 `else
   // words each context has sent, looked up for every beat of its bursts

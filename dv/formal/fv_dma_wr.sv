@@ -139,7 +139,7 @@ module fv_dma_wr
     end
   end
 
-  // invariants that carry the proof by induction
+  // the engine's queues, buffers and pointers against the checker's view of the bus
 
   localparam int unsigned QW = $clog2(NUM_QUEUES);
   localparam int unsigned REC_SOURCE = 2;
@@ -165,8 +165,13 @@ module fv_dma_wr
     return value[63:0] != secret && value[127:64] != secret;
   endfunction
 
+  logic after_reset;
+  always_ff @(posedge clk) after_reset <= !rst_n;
+
   always_comb begin
     if (rst_n && !first) begin
+      assert (dut.u_dma_wr_iso_chk.past_valid || after_reset);
+
       // bursts in address order match the engine's own order queue
       assert (dut.aw_last_grant != 2'd3);
       assert (dut.u_dma_wr_iso_chk.order_count + 4'(aw_new) == 4'(dut.order_fifo.count)
@@ -202,6 +207,10 @@ module fv_dma_wr
       for (int c = 0; c < NUM_CTX; c++) begin
         logic [5:0] queued;
         logic [5:0] filled;
+        logic [4:0] stored;
+        logic [4:0] sent;
+        logic [4:0] unsent;
+        logic [3:0] offset;
         // ring entries issued and not yet sent belong to the context's bursts in the order queue
         queued = '0;
         for (int i = 0; i < 4; i++) begin
@@ -211,7 +220,10 @@ module fv_dma_wr
           end
         end
         if (!dut.order_fifo.empty && dut.order_src == 2'(c)) queued = queued - 6'(dut.w_beat);
-        assert (6'(5'(dut.ring_issued[c] - dut.ring_read[c])) == queued);
+        stored = dut.ring_write[c] - dut.ring_read[c];
+        sent = dut.ring_issued[c] - dut.ring_read[c];
+        unsent = dut.ring_write[c] - dut.ring_issued[c];
+        assert ({1'b0, sent} == queued);
 
         // entries written and not issued are in complete bursts or the burst being filled
         filled = 6'(dut.sink_fill[c]);
@@ -225,17 +237,16 @@ module fv_dma_wr
                 + 6'(dut.g_ctx[1].burst_fifo.store[dut.g_ctx[1].burst_fifo.read_ptr+2'(i)][QW+:4]);
           end
         end
-        assert (6'(5'(dut.ring_write[c] - dut.ring_issued[c])) == filled);
-        assert (5'(dut.ring_write[c] - dut.ring_read[c]) <= 5'd16);
-        assert (5'(dut.ring_issued[c] - dut.ring_read[c])
-                <= 5'(dut.ring_write[c] - dut.ring_read[c]));
+        assert ({1'b0, unsent} == filled);
+        assert (stored <= 5'd16);
+        assert (sent <= stored);
 
         // the stored entries of a context that never carried the secret
         if (secret_source != 2'(c)) begin
-          for (int k = 0; k < 16; k++) begin
-            if (5'(k) < 5'(dut.ring_write[c] - dut.ring_read[c])) begin
-              assert (clean128(dut.ring[c][4'(dut.ring_read[c])+4'(k)]));
-            end
+          for (int entry = 0; entry < 16; entry++) begin
+            offset = 4'(entry);
+            offset = offset - dut.ring_read[c][3:0];
+            if ({1'b0, offset} < stored) assert (clean128(dut.ring[c][entry]));
           end
           if (dut.sink_half[c]) begin
             assert (dut.ring[c][4'(dut.ring_write[c])][63:0] != secret);
@@ -358,11 +369,15 @@ module fv_dma_wr
         end
       end
       for (int i = 0; i < 4; i++) begin
+        logic [1:0] record_offset;
         if (3'(i) < dut.u_dma_wr_iso_chk.record_addr_count) begin
           assert (int'(dut.u_dma_wr_iso_chk.record_queue[dut.u_dma_wr_iso_chk.record_addr_head+2'(i)]) < NUM_QUEUES);
         end
-        if (secret_source != 2'(REC_SOURCE) && 3'(i) < dut.u_dma_wr_iso_chk.record_data_count) begin
-          assert (clean128(dut.u_dma_wr_iso_chk.record_data[dut.u_dma_wr_iso_chk.record_data_head+2'(i)][127:0]));
+        record_offset = 2'(i);
+        record_offset = record_offset - dut.u_dma_wr_iso_chk.record_data_head;
+        if (secret_source != 2'(REC_SOURCE)
+            && {1'b0, record_offset} < dut.u_dma_wr_iso_chk.record_data_count) begin
+          assert (clean128(dut.u_dma_wr_iso_chk.record_data[i][127:0]));
         end
       end
     end
