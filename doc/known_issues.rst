@@ -37,3 +37,7 @@ Weaknesses
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The checkers of the completion unit, DMA engines, key store, multiplier, polynomial unit, deficit counters, sequencer and scratchpad carry no cover properties.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.
+- The sequencer's isolation proof (``seq_iso``) is bounded at 10 cycles from reset, which reaches only the first instructions of each job, and at depth 11 the solver did not finish in 6 minutes. An inductive proof would need invariants on the sequencer's own arbitration and key port registers, while the proof is kept to the ports of the sequencer and of its context, seed store and router instances, so none was attempted. Beyond that depth the isolation rests on the simulation checker, which runs the routing properties but not the secret-word ones.
+- The write engine's isolation proof (``dma_wr_iso``) is bounded at 8 cycles from reset, which does not reach a full burst. With its invariants the induction step stayed undecided, after 15 minutes at depth 3 and 10 minutes at depth 2, so longer traces rest on the simulation checker.
+- The isolation proofs of the key store, scratchpad, sequencer, write engine and register file are joined only by matching one proof's assumptions with another's properties. The read engine, the data kept inside the datapath units between commands, the scheduler's hand-off and the top-level connections are not proved (Verification, section "Not proved", lists each path).
+- In simulation the write engine checker compares a context's ``AWUSER`` with its job's queue only while the context's commands keep one queue between idle periods. The DMA unit test gives one context commands of several queues without idling, and those bursts are not checked.

@@ -97,7 +97,7 @@ Formal proofs
 
 ``make formal`` runs the proofs in ``dv/formal/`` with SymbiYosys, one ``.sby`` file per proof, at ``NUM_QUEUES`` = 4 and ``NUM_KEY_SLOTS`` = 16. The script ``dv/formal/run.sh`` fails the target unless every proof ends with PASS, so a proof that errs, runs out of time or stays undecided fails too. A proof that is listed under "Failing proofs" in the known-issues list is run and reported without failing the target.
 
-Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. The key store, completion unit, scheduler and scratchpad unit tests were run with these checkers added to their file lists (seed 1), and they pass. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
+Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. The key store, completion unit, scheduler and scratchpad unit tests were run with these checkers added to their file lists (seed 1), and they pass. The isolation checkers of the sequencer, the write engine and the register file are in the file lists of their unit tests (``unit.seq``, ``unit.dma`` and ``unit.cpl``, ``unit.regs``) and of the top-level testbench, so ``make test`` and ``make coverage`` run them. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
 
 .. list-table::
    :header-rows: 1
@@ -132,8 +132,32 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - 3
      - PASS
      - ``make formal``
+   * - ``seq_iso``: every command a unit takes carries the number of the context that issued it, a context's DMA commands and key requests carry the queue of its own job, the key store's answer reaches only the context that asked, a beat taken by the Keccak unit, the sampler or the codec comes from the stream router of the context whose commands the unit runs, unit output reaches only that context's router, and a secret word of one job reaches no seed register, write stream or key commit of the other context or of a later job, and no unit while the unit runs a command of another job
+     - ``dpq_seq``
+     - bmc
+     - 10
+     - PASS
+     - ``make formal``
+   * - ``seq_reach``: the sequencer proof's harness reaches, within its depth, a key answer to the secret job written into its seed registers, a secret word on its write stream and a secret word taken by the Keccak unit
+     - ``dpq_seq``
+     - cover
+     - 10
+     - PASS
+     - ``make formal``
+   * - ``dma_wr_iso``: every write burst of a context carries ``AWUSER`` equal to the queue of that context's job, every record burst carries its record's queue and address and writes exactly the record handed over, no write data comes before its address, and a word of one context's write stream is written only in that context's bursts (a record's word only in record bursts)
+     - ``dpq_dma_wr``
+     - bmc
+     - 8
+     - PASS
+     - ``make formal``
+   * - ``regs_iso``: every read response of a queue page is the value that the register map gives from that queue's own registers and status inputs, every privileged read comes from the privileged registers and the key store's slot information, every other read is zero with ``SLVERR``, a queue's registers change only by a write to its own page (and its interrupt status by its own pulses), and the privileged registers only by a privileged write. A structural check with the real key store behind the slot information shows that the seed RAM's read data, the commit data and the key store's seed register are outside the input cone of ``s_axil_rdata``
+     - ``dpq_regs``
+     - prove
+     - 3
+     - PASS
+     - ``make formal``
 
-On this machine's 8 cores ``make formal`` ran the proofs four at a time and took 12 minutes. The key store proof took 160 s, the completion unit proof 22 s, the scheduler proof 30 s and each scratchpad proof about 12 minutes, most of it in the induction step.
+With every proof above, ``make formal`` was run on this machine with ``FORMAL_JOBS=2`` (two proofs at a time) and took 18 minutes, with every proof passing. The key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. The target was not run four at a time after these proofs were added. Before them it took 12 minutes that way, and the two scratchpad proofs, which run side by side, still bound the total.
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed.
 
@@ -143,11 +167,25 @@ The scheduler proof counts, for every queue from the doorbell that makes it back
 
 The scratchpad proofs make the RAM macros cut points. One partition is given a secret value, a nonzero constant that no writer puts into the other partition, and a macro of the other partition may return any value but that one. The proofs show that no write into the other partition's banks carries the secret, so the assumption holds for the real macros from reset, given that their power-up contents do not hold the secret either. Between a request and its response, every lane is held in one place at most (its bank's read queue, a return register or the response buffer) and carries its request's partition, and the proof keeps this as an invariant. The clients keep the rules of the stream port (the lanes of one request in distinct banks, slots below 24), and the polynomial unit uses rows within the banks. Reset, scrubs and locks are unconstrained. The checker ``dpq_spad_iso_chk`` states the same isolation for simulation by the route of each lane, where every granted stream read or write serves a request that names the bank's partition and every returned lane was read from its request's partition or is zero. It is not part of the proof.
 
+The sequencer proof states its properties at the ports of ``dpq_seq`` and of its context, seed store and stream router instances, never on the sequencer's own internal nets. The datapath units, the DMA engines, the key store, the scheduler and the DRBG are cut at the sequencer's ports, and the microcode of each context is cut at the decoder's instruction input, so each context may run any sequence of instructions, which covers every program of the microcode table. The units answer in order, once for each command they took, and take or offer stream beats only while they hold a command. The key store answers only a request that it took. Jobs arrive only at a free context and name a queue, an operation and a parameter set of the build. One word is made secret for the job of one context on one queue: the key store's answer to a request of that job, the job's own read stream and the output of a unit that runs a command of that job may carry it, no other input does, and it does not look like a hash suffix beat. The proof is bounded at 10 cycles from reset. The cover run ``seq_reach`` of the same harness shows what that depth reaches: both contexts running with a key request at cycle 6, the secret job's key answer written into its seed registers and a secret word on its write stream at cycle 7, and a secret word taken by the Keccak unit at cycle 9. At depth 11 the solver did not finish in 6 minutes. In simulation the checker runs the routing properties (commands, DMA and key requests, key answers and unit streams). The secret word exists only in the proof.
+
+The write engine proof keeps one secret word for one source (context 0, context 1 or the completion records), which no other source sends. The sequencer gives each context's commands the queue of its job, and a context's commands change queue only while the engine reports the context idle. Commands name 16-byte aligned buffers of 16 to 4,096 bytes and queues of the build, and write responses come only for bursts whose address was taken. The harness also asserts invariants that relate the engine's order, command, burst and record queues and its buffer pointers to the checker's view of the bus. They were written for a proof by induction, but the induction step stayed undecided, after 15 minutes at depth 3 and 10 minutes at depth 2, so the proof is bounded at 8 cycles from reset, and at depth 10 the solver had not finished after 4 minutes. Read from the engine's pipeline, that depth leaves room for a record handed over in the first cycle after reset to reach the bus as a write address and its data beat, and for a context's 16-byte command about as far, but not for a full 8-beat burst. The proof runs at the default 128-bit data width. In simulation the checker matches every word of a context's burst against the words that the context has sent.
+
+The register file proof leaves every bus and status input free, with one reset at the start. The same checker runs in simulation.
+
 Not proved
 ~~~~~~~~~~
 
 - That a waiting queue is ever served. The scheduler proof bounds the jobs of other queues, not the time.
-- Isolation at the block's ports. No proof covers the sequencer, the DMA engines or the register file, so a job's use of the partition and seed registers of its own context, ``AxUSER`` on its bus requests and the register pages are not proved. The key store and scratchpad proofs cover those units alone.
+- Isolation of the whole engine. Each proof covers its own unit, and the units are joined only by matching one proof's assumptions with another's properties, not by a proof of ``dpq_top``. These paths remain open:
+
+  - The sequencer beyond 10 cycles from reset, where only the simulation checker runs.
+  - Data kept inside the Keccak unit, the sampler, the codec and the polynomial unit from one command to the next. The sequencer proof cuts these units, so a unit that passed one context's state into the other context's command is not caught.
+  - The DMA read engine (``dpq_dma_rd``). Its ``ARUSER`` and the delivery of read data only to the context that asked are not proved.
+  - The scheduler's hand-off. It is not proved that a job names the queue whose ring it came from, nor that the sequencer keeps the write engine's assumption that a context changes queue only while the engine reports it idle.
+  - The write engine beyond 8 cycles from reset and at a 64-bit data width.
+  - The status of queue q in the register file (``Q_HEAD``, ``Q_CPL_INDEX``, ``Q_STATUS.BUSY``). It is queue q's own, but it moves when q's jobs end and so with their run time, which the constant-time requirement covers and no proof does.
+  - The top-level connections between the units.
 - That a scrub leaves nothing of a previous job in a partition, and the scratchpad checker's route assertions, which run in simulation only.
 - That every fetched descriptor gets a record. The completion unit proof shows that no record is written twice or out of order, not that a held record is written.
 - The completion unit and the scheduler together, and queue counts, slot counts and bus widths other than those above.
