@@ -44,3 +44,7 @@ Weaknesses
 - The random test bounds the DRBG words taken by jobs that failed by the demand of those jobs, and does not attribute each such partial run to its job.
 - Verilator merges the instances of a cover property written inside a generate loop into one coverage point, so ``make coverage`` would count such a cover as reached when any one instance is. No checker has one now. The sequencer's checker writes out each unit and context for this reason.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.
+- The sequencer's isolation proof (``seq_iso``) is bounded at 10 cycles from reset, which reaches only the first instructions of each job, and at depth 11 the solver did not finish in 6 minutes. An inductive proof would need invariants on the sequencer's own arbitration and key port registers, while the proof is kept to the ports of the sequencer and of its context, seed store and router instances, so none was attempted. Beyond that depth the isolation rests on the simulation checker, which runs the routing properties but not the secret-word ones.
+- The write engine's isolation proof (``dma_wr_iso``) is bounded at 8 cycles from reset, which does not reach a full burst. With its invariants the induction step stayed undecided, after 15 minutes at depth 3 and 10 minutes at depth 2, so longer traces rest on the simulation checker.
+- The isolation proofs of the key store, scratchpad, sequencer, write engine and register file are joined only by matching one proof's assumptions with another's properties. The read engine, the data kept inside the datapath units between commands, the scheduler's hand-off and the top-level connections are not proved (Verification, section "Not proved", lists each path).
+- In simulation the write engine checker compares a context's ``AWUSER`` with its job's queue only while the context's commands keep one queue between idle periods. The DMA unit test gives one context commands of several queues without idling, and those bursts are not checked.
