@@ -75,10 +75,10 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| ML-KEM-768 Encaps latency | 5,101 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
-| ML-KEM-768 Decaps latency, key in memory | 7,712 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
-| ML-KEM-768 Decaps latency, key in a slot | 10,502 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
-| sustained ML-KEM-768 Encaps, all queues backlogged | 4,047 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
+| ML-KEM-768 Encaps latency | 5,137 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
+| ML-KEM-768 Decaps latency, key in memory | 7,748 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
+| ML-KEM-768 Decaps latency, key in a slot | 10,652 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged | 4,121 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,076 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 187,298 cells, 36 macros, 53 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,616 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
@@ -95,11 +95,11 @@ Cycle counts at the ports, from the descriptor fetch to the completion record, w
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
-| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,911 | 4,588 | 6,484 | `make test` (`top.ct_keygen`) |
-| KeyGen, key to a slot | two z with one d | 2,596 | 4,116 | 5,856 | `make test` (`top.ct_decaps_slot`) |
-| Encaps | four m with one ek | 3,472 | 5,133 | 7,049 | `make test` (`top.ct_encaps`) |
-| Encaps | one m with the ek of the three d of the KeyGen row | 3,472 | 5,133 | 7,049 | `make test` (`top.ct_encaps_ek`) |
-| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,412 | 7,744 | 10,340 | `make test` (`top.ct_decaps`) |
-| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,030 | 10,648 | 15,160 | `make test` (`top.ct_decaps_slot`) |
+| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,915 | 4,592 | 6,488 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,600 | 4,120 | 5,860 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps`) |
+| Encaps | one m with the ek of the three d of the KeyGen row | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps_ek`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,416 | 7,748 | 10,344 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,034 | 10,652 | 15,164 | `make test` (`top.ct_decaps_slot`) |
 
-The fairness target is missed for weights 1 and 2, and the scratchpad's layout is not clean. These, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The fairness target is missed for weights 1 and 2. This, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
