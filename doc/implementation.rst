@@ -10,27 +10,29 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's row was measured again by ``make pnr-dpq_keystore``, the same run for that unit alone, after its commit rule changed, and the scratchpad's row by its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4`` (16 minutes) after its settings were added. The scratchpad's settings leave every other unit's as they were, and the same unit run again with two cores, as ``make pnr`` runs it, gave the same figures in 20 minutes.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's, scheduler's and sampler's rows were measured again by ``make pnr-dpq_keystore``, ``make pnr-dpq_sched`` and ``make pnr-dpq_sampler``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4`` (16 minutes) after its settings were added. The scratchpad's settings leave every other unit's as they were, and the same unit run again with two cores, as ``make pnr`` runs it, gave the same figures in 20 minutes.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 dpq_codec      8317               12113           0       yes               0     411 / 0                  91 / 0                  1012 / 0                 19 / 0                  equivalent
 dpq_keystore   8117               19741           2       yes               0     55 / 0                   90 / 0                  717 / 0                  19 / 0                  equivalent
-dpq_sampler    1853               2840            0       yes               0     701 / 0                  97 / 0                  1093 / 0                 19 / 0                  equivalent
+dpq_sampler    1874               2862            0       yes               0     745 / 0                  92 / 0                  1111 / 0                 19 / 0                  equivalent
 dpq_regs       8076               14552           0       yes               0     79 / 0                   93 / 0                  813 / 0                  19 / 0                  equivalent (x as any value)
 dpq_cpl        8564               15312           0       yes               0     64 / 0                   96 / 0                  868 / 0                  18 / 0                  equivalent (x as any value)
 dpq_keccak     18409              27681           0       yes               0     33 / 0                   95 / 0                  795 / 0                  18 / 0                  equivalent
 dpq_poly       9324               13221           0       yes               0     213 / 0                  90 / 0                  671 / 0                  16 / 0                  equivalent
 dpq_dma_rd     12841              25326           2       yes               0     275 / 0                  72 / 0                  797 / 0                  11 / 0                  equivalent (x as any value)
 dpq_dma_wr     19858              36906           0       yes               0     334 / 0                  94 / 0                  862 / 0                  20 / 0                  equivalent (x as any value)
-dpq_sched      30775              53834           0       yes               0     53 / 0                   49 / 0                  801 / 0                  17 / 0                  equivalent (x as any value)
+dpq_sched      36944              61053           0       yes               0     77 / 0                   49 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
 dpq_spad       25662              54711           32      yes               0     241 / 0                  81 / 0                  698 / 0                  1 / 0                   equivalent
 dpq_seq_ctx    5520               10408           0       yes               0     392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
 dpq_seed       14544              25931           0       yes               0     279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
 dpq_seq_route  4168               7346            0       yes               0     359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
 dpq_seq_issue  3428               12349           0       yes               0     582 / 0                  56 / 0                  846 / 0                  20 / 0                  equivalent
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
+
+The scheduler's first layout after its grant order changed missed setup at the slow corner by 17 ps, on a path from the ``quantum`` port through the refill credit's multiply and compare. The quantum is now registered before the multiply, and the row above is the run after that change.
 
 The scratchpad (``dpq_spad``) is the one unit with settings of its own, kept in the same ``syn/config.mk`` under its name. Its 32 register files (``fakeregfile_128x64``, 8.36 by 33.6 um) have every signal pin on metal 4 along one long edge, three tracks apart, and about half of the pins end 24 nm short of the end of one of the macro's own metal 4 power straps. Placed by the macro placer, these pins ended with 3,150 router violations. The unit is therefore laid out on a fixed die of 197 by 166 um, with its ports on the top and bottom edges only, and ``syn/spad_macros.tcl`` places the macros in four channels of cells, one for each half of a partition's banks. Each channel has a column of four macros turned MY on its left and a column of four in R0 on its right, so that every pin edge faces the cells, and the two macros of a bank face each other across the channel. Every macro is placed with its pins on metal 4 tracks and halfway between two metal 5 tracks. With a metal 5 track over the pins the router drops its vias onto them, within spacing of the strap ends, and in a trial of the first two router iterations that arrangement left some 4,200 spacing violations on metal 4 against some 2,000 in this one.
 
