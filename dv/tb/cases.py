@@ -1570,6 +1570,7 @@ def test_fairness(s, test, records=3200, window=1000, margin=1.5):
     # expected outputs of each kind, from the model
     model_keys = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
     model_keys.bind(0, 0)
+    model_keys.check(0, 0, need_full=False)
     assert model_keys.commit(0, 0, model_keys.slots[0].generation, seed + seed) == Status.OK
     model_memory = engine.Memory()
     for size in (512, 768, 1024):
