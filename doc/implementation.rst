@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 186,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
+``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 193,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
 
 Every unit is laid out from the same two files. ``syn/constraints.sdc`` sets a 1876 ps clock (533 MHz) with 50 ps of uncertainty, and on every port but the clock a delay of 375 ps (a fifth of the period) for setup and 20 ps for hold. ``syn/config.mk`` holds the layout settings: 40% core utilization (every unit but the scratchpad, below), a halo around the macros of 8 um on the sides that carry their pins and 2 um above and below, pins on every track, hold repaired with 20 ps of margin, and the slow corner WC (0.63 V, 100 C) and fast corner BC (0.77 V, 25 C). Its hooks are ``syn/hold.tcl``, which repairs hold after the clock tree with no cap on buffers, and ``syn/report.tcl``, which writes the figures below after extraction.
 
@@ -50,12 +50,12 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,616 cycles          11 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     8 s
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,696 cycles          6 s 
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     2 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========
 
-The whole of ``make gate`` took 20 s with the netlist already in place (a first run beside a layout job took 57 s). The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
+The figures are from the last run of ``make gate``, on the netlist of the design as it stands, which took 20 s with the netlist already in place (a first run beside a layout job took 57 s). The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
 
 The fast corner's library has one timing group of the XOR and XNOR cells that the slow corner's lacks. The timer passes that group by and times those cells at the fast corner by their state-dependent groups.

@@ -358,8 +358,8 @@ Performance runs
      - 277 s, for 16.7 million cycles
    * - ``perf.throughput_sustained``
      - 320 ML-KEM-768 Encaps, 20 in each of the 16 queues, all posted at once, 100-cycle memory
-     - 4,076 cycles a job, the mean spacing of the records after the first, against one per 5,500
-     - 99 s, for 1.3 million cycles
+     - 4,119 cycles a job, the mean spacing of the records after the first, against one per 5,500
+     - 80 s, for 1.3 million cycles
 
 The run times were measured by ``make perf`` on this machine's shared cores, whose load varied between the runs, and include generating the cases and building the testbench. With one simulator thread and both job contexts busy, the simulator ran the engine at about 48,000 cycles a second in ``perf.fairness``, so 3,000 records take about six minutes.
 
