@@ -56,6 +56,6 @@ reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========
 
-The figures are from the last run of ``make gate``, on the netlist of the design as it stands, which took 20 s with the netlist already in place (a first run beside a layout job took 57 s). The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
+The table's figures are from the last run of ``make gate``, on the netlist of the design as it stands. An earlier run of the whole target took 20 s with the netlist already in place, and a first run beside a layout job took 57 s. The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
 
 The fast corner's library has one timing group of the XOR and XNOR cells that the slow corner's lacks. The timer passes that group by and times those cells at the fast corner by their state-dependent groups.
