@@ -6,7 +6,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top fv_seq dpq_pkg.sv dpq_cmd_if.sv dpq_stream_if.sv dpq_job_if.sv dpq_dmacmd_if.sv dpq_key_if.sv dpq_ucode_pkg.sv dpq_seed.sv dpq_seq_route.sv dpq_seq_decode.sv dpq_seq_ctx.sv dpq_seq.sv dpq_seq_iso_chk.sv fv_seq.sv
+read_slang -D FORMAL -U SYNTHESIS --top fv_seq dpq_pkg.sv dpq_cmd_if.sv dpq_stream_if.sv dpq_job_if.sv dpq_dmacmd_if.sv dpq_key_if.sv dpq_ucode_pkg.sv dpq_seed.sv dpq_seq_route.sv dpq_seq_decode.sv dpq_seq_ctx.sv dpq_seq_issue.sv dpq_seq.sv dpq_seq_iso_chk.sv fv_seq.sv
 hierarchy -top fv_seq
 proc
 flatten
@@ -25,6 +25,7 @@ prep -top fv_seq
 ../../rtl/dpq_seq_route.sv
 ../../rtl/dpq_seq_decode.sv
 ../../rtl/dpq_seq_ctx.sv
+../../rtl/dpq_seq_issue.sv
 ../../rtl/dpq_seq.sv
 dpq_seq_iso_chk.sv
 fv_seq.sv
