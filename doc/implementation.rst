@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's, scheduler's and sampler's rows were measured again by ``make pnr-dpq_keystore``, ``make pnr-dpq_sched`` and ``make pnr-dpq_sampler``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by its own target ``make pnr-dpq_spad`` with ``PNR_CORES=4`` (16 minutes) after its settings were added. The scratchpad's settings leave every other unit's as they were, and the same unit run again with two cores, as ``make pnr`` runs it, gave the same figures in 20 minutes.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's, scheduler's and sampler's rows were measured again by ``make pnr-dpq_keystore``, ``make pnr-dpq_sched`` and ``make pnr-dpq_sampler``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -25,7 +25,7 @@ dpq_poly       9324               13221           0       yes               0   
 dpq_dma_rd     12841              25326           2       yes               0     275 / 0                  72 / 0                  797 / 0                  11 / 0                  equivalent (x as any value)
 dpq_dma_wr     19858              36906           0       yes               0     334 / 0                  94 / 0                  862 / 0                  20 / 0                  equivalent (x as any value)
 dpq_sched      36944              61053           0       yes               0     77 / 0                   49 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
-dpq_spad       25662              54711           32      yes               0     241 / 0                  81 / 0                  698 / 0                  1 / 0                   equivalent
+dpq_spad       25537              62378           32      yes               0     55 / 0                   40 / 0                  633 / 0                  19 / 0                  equivalent
 dpq_seq_ctx    5520               10408           0       yes               0     392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
 dpq_seed       14544              25931           0       yes               0     279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
 dpq_seq_route  4168               7346            0       yes               0     359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
