@@ -91,15 +91,16 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | line and branch coverage of the RTL | 99.1% of lines, 98.3% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
-Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
+Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time and the secret inputs changed while the matrix seed rho stays fixed. Every count of a row and parameter set was equal, except where the row says otherwise.
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
-| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,915 | 4,592 | 6,488 | `make test` (`top.ct_keygen`) |
-| KeyGen, key to a slot | two z with one d | 2,600 | 4,120 | 5,860 | `make test` (`top.ct_decaps_slot`) |
-| Encaps | four m with one ek | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps`) |
-| Encaps | one m with the ek of the three d of the KeyGen row | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps_ek`) |
-| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,416 | 7,748 | 10,344 | `make test` (`top.ct_decaps`) |
-| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,034 | 10,652 | 15,164 | `make test` (`top.ct_decaps_slot`) |
+| KeyGen, key to memory | three z with one d | 2,877 | 4,546 | 6,423 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,565 | 4,076 | 5,794 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,448 | 5,101 | 7,010 | `make test` (`top.ct_encaps`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,388 | 7,712 | 10,301 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 6,927 | 10,502 | 15,060 | `make test` (`top.ct_decaps_slot`) |
+
+KeyGen seeds d of different rho whose matrices take the same SHAKE128 blocks entry by entry, and Encaps with the public keys of those seeds, give counts up to 3 cycles apart (`top.ct_keygen`, `top.ct_encaps_ek`). This follows rho, which is public, but the specification allows only the block count.
 
 The fairness target is missed for weights 1 and 2. This, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
