@@ -10,14 +10,14 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's, scheduler's and sampler's rows were measured again by ``make pnr-dpq_keystore``, ``make pnr-dpq_sched`` and ``make pnr-dpq_sampler``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 dpq_codec      8317               12113           0       yes               0     411 / 0                  91 / 0                  1012 / 0                 19 / 0                  equivalent
 dpq_keystore   8117               19741           2       yes               0     55 / 0                   90 / 0                  717 / 0                  19 / 0                  equivalent
-dpq_sampler    1874               2862            0       yes               0     745 / 0                  92 / 0                  1111 / 0                 19 / 0                  equivalent
+dpq_sampler    1853               2840            0       yes               0     701 / 0                  97 / 0                  1093 / 0                 19 / 0                  equivalent
 dpq_regs       8076               14552           0       yes               0     79 / 0                   93 / 0                  813 / 0                  19 / 0                  equivalent (x as any value)
 dpq_cpl        8564               15312           0       yes               0     64 / 0                   96 / 0                  868 / 0                  18 / 0                  equivalent (x as any value)
 dpq_keccak     18409              27681           0       yes               0     33 / 0                   95 / 0                  795 / 0                  18 / 0                  equivalent
