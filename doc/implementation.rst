@@ -50,7 +50,7 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,696 cycles          6 s 
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,700 cycles          11 s
 reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     2 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response

@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - ``test:unit.fairness``: the weighted-fairness measurement at the scheduler misses the 5% target for weights 1 and 2, with worst window errors of 14.9% and 7.7%. A weight-1 queue has about 13 jobs in a window of 1,000 records, so one job more or less moves its share by several percent (the floor is worked out in the specification's Scheduling section).
-- ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,876 to 2,879 cycles at ML-KEM-512, 4,546 to 4,548 at ML-KEM-768, 6,420 to 6,423 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
+- ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,880 to 2,883 cycles at ML-KEM-512, 4,550 to 4,552 at ML-KEM-768, 6,424 to 6,427 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
 - ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
 

@@ -355,11 +355,11 @@ Performance runs
    * - ``perf.fairness``
      - 16 queues with weights 1 to 8 twice, each posted 1.5 times its weighted share of 3,200 jobs plus 8, in turn KeyGen, Encaps and Decaps at all three parameter sets with the key in memory and in a slot, 100-cycle memory
      - worst window error 15.01% (weight 1), 5.70% (2), 4.24% (3), 3.78% (4), 2.84% (5), 2.49% (6), 2.55% (7) and 1.82% (8), over 3,200 records and 2,201 windows, against 5%
-     - 277 s, for 16.7 million cycles
+     - 328 s, for 16.7 million cycles
    * - ``perf.throughput_sustained``
      - 320 ML-KEM-768 Encaps, 20 in each of the 16 queues, all posted at once, 100-cycle memory
-     - 4,119 cycles a job, the mean spacing of the records after the first, against one per 5,500
-     - 80 s, for 1.3 million cycles
+     - 4,076 cycles a job, the mean spacing of the records after the first, against one per 5,500
+     - 113 s, for 1.3 million cycles
 
 The run times were measured by ``make perf`` on this machine's shared cores, whose load varied between the runs, and include generating the cases and building the testbench. With one simulator thread and both job contexts busy, the simulator ran the engine at about 48,000 cycles a second in ``perf.fairness``, so 3,000 records take about six minutes.
 
