@@ -25,7 +25,7 @@ dpq_poly       9324               13221           0       yes               0   
 dpq_dma_rd     12841              25326           2       yes               0     275 / 0                  72 / 0                  797 / 0                  11 / 0                  equivalent (x as any value)
 dpq_dma_wr     19858              36906           0       yes               0     334 / 0                  94 / 0                  862 / 0                  20 / 0                  equivalent (x as any value)
 dpq_sched      36944              61053           0       yes               0     77 / 0                   49 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
-dpq_spad       25537              62378           32      yes               0     55 / 0                   40 / 0                  633 / 0                  19 / 0                  equivalent
+dpq_spad       26408              58281           32      yes               0     171 / 0                  59 / 0                  651 / 0                  18 / 0                  equivalent
 dpq_seq_ctx    5520               10408           0       yes               0     392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
 dpq_seed       14544              25931           0       yes               0     279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
 dpq_seq_route  4168               7346            0       yes               0     359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
