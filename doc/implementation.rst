@@ -36,7 +36,7 @@ The scheduler's first layout after its grant order changed missed setup at the s
 
 The scratchpad (``dpq_spad``) is the one unit with settings of its own, kept in the same ``syn/config.mk`` under its name. Its 32 register files (``fakeregfile_128x64``, 8.36 by 33.6 um) have every signal pin on metal 4 along one long edge, three tracks apart, and about half of the pins end 24 nm short of the end of one of the macro's own metal 4 power straps. Placed by the macro placer, these pins ended with 3,150 router violations. The unit is therefore laid out on a fixed die of 197 by 166 um, with its ports on the top and bottom edges only, and ``syn/spad_macros.tcl`` places the macros in four channels of cells, one for each half of a partition's banks. Each channel has a column of four macros turned MY on its left and a column of four in R0 on its right, so that every pin edge faces the cells, and the two macros of a bank face each other across the channel. Every macro is placed with its pins on metal 4 tracks and halfway between two metal 5 tracks. With a metal 5 track over the pins the router drops its vias onto them, within spacing of the strap ends, and in a trial of the first two router iterations that arrangement left some 4,200 spacing violations on metal 4 against some 2,000 in this one.
 
-The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing, rips up the signal nets that its markers still name and routes them again, up to three times. In the run of the table the router left three violations on one net at a pin of a register file, and one round of repair removed them.
+The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing, rips up the signal nets that its markers still name and routes them again, up to three times. In the run of the table the router left violations on four nets at register-file pins, and one round of repair removed them.
 
 The issue logic is small for its interface: 2,814 pins around 3,428 cells, on a die whose edge has 3,212 pin places at 40% utilization. Its ports therefore carry only the signals that its logic reads or drives, and the pass-through wiring between the contexts, the stream routers and the DMA engines stays in ``dpq_seq``. With the whole unit interfaces passed through it had 5,179 pins, and pin placement failed.
 
