@@ -55,8 +55,8 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 229 of 229 (100.0%)
      - 103 of 103 (100.0%)
    * - sampler
-     - 149 of 149 (100.0%)
-     - 66 of 66 (100.0%)
+     - 138 of 138 (100.0%)
+     - 58 of 58 (100.0%)
    * - sched
      - 417 of 423 (98.6%)
      - 176 of 183 (96.2%)
@@ -64,14 +64,14 @@ The figures below were measured by ``make coverage`` and count every unit testbe
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
    * - spad
-     - 172 of 172 (100.0%)
-     - 85 of 85 (100.0%)
+     - 165 of 165 (100.0%)
+     - 81 of 81 (100.0%)
    * - RAM wrappers (ram)
      - 20 of 20 (100.0%)
      - 14 of 14 (100.0%)
    * - Total
-     - 2,869 of 2,894 (99.1%)
-     - 1,244 of 1,266 (98.3%)
+     - 2,851 of 2,876 (99.1%)
+     - 1,232 of 1,254 (98.2%)
 
 Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
 
