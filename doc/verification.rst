@@ -179,7 +179,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-With every proof above, ``make formal`` was run on this machine with ``FORMAL_JOBS=2`` (two proofs at a time) and took 18 minutes, with every proof passing. The key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. The target was not run four at a time after these proofs were added. Before them it took 12 minutes that way, and the two scratchpad proofs, which run side by side, still bound the total.
+With every proof above, ``make formal`` was run on this machine with ``FORMAL_JOBS=2`` (two proofs at a time) and took 18 minutes, with every proof passing. The key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. The target was not run four at a time after these proofs were added. Before them it took 12 minutes that way, and the two scratchpad proofs, which run side by side, still bound the total. A later run with ``FORMAL_JOBS=3``, beside the coverage and mutant runs of the design as it stands, passed every proof, the longest (``dma_wr_iso``) in 801 s.
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
 
