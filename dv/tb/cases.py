@@ -1681,14 +1681,24 @@ def seeds_with_blocks(size, label, count):
     return found, profile
 
 
-def ct_run(s, jobs, results, groups):
-    """Ring each job's doorbell alone and count it once its record is in."""
+def ct_run(s, memory, keystore, ring, jobs, groups, words):
+    """Ring each job's doorbell alone and count it once its record is in, then compare the
+    counts of each group."""
+    if words:
+        s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert all(r.status == Status.OK for _, r in results)
     for (job, result), (group, label) in zip(results, groups):
         s.wr("q", job.queue, "Q_DOORBELL", job.index + 1)
         s.cmd("wait_records", job.queue, job.index + 1, 400000)
         check_results(s, job, result)
         s.cmd("ct_count", group, label, job.queue, job.index)
         s.cmd("wait", CT_IDLE)
+    if words:
+        s.cmd("drbg_taken", len(words), len(words))
+    s.cmd("ct_check")
 
 
 def ct_setup(s, test):
@@ -1727,12 +1737,7 @@ def test_ct_decaps(s, test):
             number = len(jobs)
             jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, key, text, ring, 0xC700 + number))
             groups.append((group, label))
-    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
-    model.producer = len(jobs)
-    results = list(run_in_order(s, model, jobs, []))
-    assert all(r.status == Status.OK for _, r in results)
-    ct_run(s, jobs, results, groups)
-    s.cmd("ct_check")
+    ct_run(s, memory, keystore, ring, jobs, groups, [])
 
 
 def test_ct_decaps_slot(s, test):
@@ -1762,14 +1767,7 @@ def test_ct_decaps_slot(s, test):
                 jobs.append(decaps_job(s, memory, CT_QUEUE, number, number, size, None, text, ring,
                                        0xC800 + number, key_slot=slot))
                 groups.append((f"decaps{size}_slot", f"z{turn}_{label}"))
-    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
-    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
-    model.producer = len(jobs)
-    results = list(run_in_order(s, model, jobs, words))
-    assert all(r.status == Status.OK for _, r in results)
-    ct_run(s, jobs, results, groups)
-    s.cmd("drbg_taken", len(words), len(words))
-    s.cmd("ct_check")
+    ct_run(s, memory, keystore, ring, jobs, groups, words)
 
 
 def test_ct_keygen(s, test):
@@ -1789,14 +1787,7 @@ def test_ct_keygen(s, test):
             number = len(jobs)
             jobs.append(keygen_job(s, memory, CT_QUEUE, number, number, size, ring, 0xC900 + number))
             groups.append((f"keygen{size}_memory", f"d{d_number}_z{z_number}"))
-    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
-    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
-    model.producer = len(jobs)
-    results = list(run_in_order(s, model, jobs, words))
-    assert all(r.status == Status.OK for _, r in results)
-    ct_run(s, jobs, results, groups)
-    s.cmd("drbg_taken", len(words), len(words))
-    s.cmd("ct_check")
+    ct_run(s, memory, keystore, ring, jobs, groups, words)
 
 
 def test_ct_encaps(s, test):
@@ -1810,14 +1801,7 @@ def test_ct_encaps(s, test):
             number = len(jobs)
             jobs.append(encaps_job(s, memory, CT_QUEUE, number, number, size, ek, ring, 0xCA00 + number))
             groups.append((f"encaps{size}", f"m{turn}"))
-    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
-    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
-    model.producer = len(jobs)
-    results = list(run_in_order(s, model, jobs, words))
-    assert all(r.status == Status.OK for _, r in results)
-    ct_run(s, jobs, results, groups)
-    s.cmd("drbg_taken", len(words), len(words))
-    s.cmd("ct_check")
+    ct_run(s, memory, keystore, ring, jobs, groups, words)
 
 
 def test_ct_encaps_ek(s, test):
@@ -1835,14 +1819,7 @@ def test_ct_encaps_ek(s, test):
             number = len(jobs)
             jobs.append(encaps_job(s, memory, CT_QUEUE, number, number, size, ek, ring, 0xCB00 + number))
             groups.append((f"encaps{size}_ek", f"d{turn}"))
-    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
-    model = engine.QueueModel(CT_QUEUE, ring, memory, keystore, NUM_KEY_SLOTS)
-    model.producer = len(jobs)
-    results = list(run_in_order(s, model, jobs, words))
-    assert all(r.status == Status.OK for _, r in results)
-    ct_run(s, jobs, results, groups)
-    s.cmd("drbg_taken", len(words), len(words))
-    s.cmd("ct_check")
+    ct_run(s, memory, keystore, ring, jobs, groups, words)
 
 
 # Q_HEAD and the doorbell while the head descriptor is fetched or waits for a job context
