@@ -92,7 +92,7 @@ module dpq_cpl
 
   // intake
   assign in_queue = queue_t'(cpl.rec.queue);
-  assign cpl.ready = !(&park_valid);
+  assign cpl.ready = rst_n && !(&park_valid);
   assign take = cpl.valid && cpl.ready;
   assign store = take && !cpl.drop[in_queue] && !halted[in_queue];
 

@@ -220,7 +220,7 @@ module dpq_dma_rd
     logic                              unused_count;
 
     // command queue
-    assign cmd_ready[r] = !cmd_full && !req_abort[r];
+    assign cmd_ready[r] = rst_n && !cmd_full && !req_abort[r];
     assign cmd_pop = !split_busy[r] && !cmd_empty && !req_abort[r];
 
     dpq_dma_rd_fifo #(

@@ -188,7 +188,7 @@ module dpq_dma_wr
     logic                             unused_ctx_count;
 
     // command queue
-    assign cmd_ready[c] = !cmd_full && !ctx_abort[c];
+    assign cmd_ready[c] = rst_n && !cmd_full && !ctx_abort[c];
     assign cmd_pop = !sink_active[c] && !cmd_empty && !ctx_abort[c];
 
     dpq_dma_rd_fifo #(
@@ -325,7 +325,7 @@ module dpq_dma_wr
   end
 
   // record queue
-  assign rec.ready = !rec_addr_full && !rec_data_full;
+  assign rec.ready = rst_n && !rec_addr_full && !rec_data_full;
 
   dpq_dma_rd_fifo #(
       .DEPTH(REC_DEPTH),

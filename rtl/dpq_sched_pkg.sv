@@ -79,7 +79,12 @@ package dpq_sched_pkg;
       table_row = key_slot ? {14'd14000, 14'd10200, 14'd7000} : {14'd10500, 14'd7500, 14'd5000};
       default: table_row = '0;
     endcase
-    return (pset == PSET_BAD) ? '0 : table_row[pset];
+    case (pset)
+      PSET_512:  return table_row[0];
+      PSET_768:  return table_row[1];
+      PSET_1024: return table_row[2];
+      default:   return '0;
+    endcase
   endfunction
 
 endpackage
