@@ -12,14 +12,14 @@ LINT_BUILDS := default \
 	NUM_KEY_SLOTS=16 NUM_KEY_SLOTS=128 \
 	AXI_DATA_WIDTH=64
 
-.PHONY: all ci lint lint-verilator lint-slang test regress elab synth coverage mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test regress elab synth coverage mutants formal clean
 
 all: lint test elab
 
 # everything CI runs, in order
 ci: lint elab test coverage formal mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@set -e; for build in $(LINT_BUILDS); do \
@@ -35,6 +35,13 @@ lint-slang:
 	  echo "slang: $$build"; \
 	  slang --top $(TOP) $$param -f $(RTL_F) $(MACRO_MODELS) --quiet; \
 	done
+
+# every RTL and testbench file as the formatter writes it
+lint-format:
+	@echo "verible format check"
+	@bad=0; for f in $$(find rtl dv -name '*.sv' -o -name '*.svh' | sort); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; exit $$bad
 
 test:
 	python3 dv/run_tests.py

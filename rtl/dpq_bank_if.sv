@@ -1,15 +1,15 @@
 interface dpq_bank_if;
   import dpq_pkg::*;
 
-  logic [NUM_CTX-1:0]            lock;
-  logic                          rd_part;
-  logic [BANKS-1:0]              rd_en;
-  logic [BANKS-1:0][ROW_W-1:0]   rd_row;
-  logic [BANKS-1:0][COEF_W-1:0]  rd_data;
-  logic                          wr_part;
-  logic [BANKS-1:0]              wr_en;
-  logic [BANKS-1:0][ROW_W-1:0]   wr_row;
-  logic [BANKS-1:0][COEF_W-1:0]  wr_data;
+  logic [NUM_CTX-1:0]             lock;
+  logic                           rd_part;
+  logic [  BANKS-1:0]             rd_en;
+  logic [  BANKS-1:0][ ROW_W-1:0] rd_row;
+  logic [  BANKS-1:0][COEF_W-1:0] rd_data;
+  logic                           wr_part;
+  logic [  BANKS-1:0]             wr_en;
+  logic [  BANKS-1:0][ ROW_W-1:0] wr_row;
+  logic [  BANKS-1:0][COEF_W-1:0] wr_data;
 
   modport poly(
       output lock,

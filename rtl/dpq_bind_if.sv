@@ -4,14 +4,14 @@ interface dpq_bind_if;
   logic                  valid;
   logic                  ready;
   logic [KEY_SLOT_W-1:0] slot;
-  logic [QUEUE_W-1:0]    queue;
+  logic [   QUEUE_W-1:0] queue;
   logic                  attach;
 
   logic [KEY_SLOT_W-1:0] info_slot;
-  logic [QUEUE_W-1:0]    info_owner;
+  logic [   QUEUE_W-1:0] info_owner;
   logic                  info_bound;
   logic                  info_full;
-  logic [GEN_W-1:0]      info_gen;
+  logic [     GEN_W-1:0] info_gen;
   logic                  init_done;
 
   modport regs(

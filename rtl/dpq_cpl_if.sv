@@ -12,8 +12,8 @@ interface dpq_cpl_if #(
   logic [NUM_QUEUES-1:0]            pending;
   logic [NUM_QUEUES-1:0]            done_pulse;
   logic                             halt_valid;
-  logic [QUEUE_W-1:0]               halt_queue;
-  logic [IDX_W-1:0]                 halt_index;
+  logic [   QUEUE_W-1:0]            halt_queue;
+  logic [     IDX_W-1:0]            halt_index;
 
   modport sched(
       output valid,

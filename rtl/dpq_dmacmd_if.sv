@@ -3,8 +3,8 @@ interface dpq_dmacmd_if;
 
   logic               valid;
   logic               ready;
-  logic [ADDR_W-1:0]  addr;
-  logic [LEN_W-1:0]   len;
+  logic [ ADDR_W-1:0] addr;
+  logic [  LEN_W-1:0] len;
   logic [QUEUE_W-1:0] queue;
 
   modport req(output valid, output addr, output len, output queue, input ready);

@@ -1,15 +1,15 @@
 interface dpq_job_if;
   import dpq_pkg::*;
 
-  logic               valid;
-  logic               ctx;
-  job_t               job;
-  logic [NUM_CTX-1:0] ctx_free;
-  logic [NUM_CTX-1:0] abort;
-  logic               end_valid;
-  logic               end_ctx;
-  status_e            end_status;
-  logic               init_done;
+  logic                  valid;
+  logic                  ctx;
+  job_t                  job;
+  logic    [NUM_CTX-1:0] ctx_free;
+  logic    [NUM_CTX-1:0] abort;
+  logic                  end_valid;
+  logic                  end_ctx;
+  status_e               end_status;
+  logic                  init_done;
 
   modport sched(
       output valid,

@@ -1,19 +1,19 @@
 interface dpq_key_if;
   import dpq_pkg::*;
 
-  logic                  req_valid;
-  logic                  req_ready;
-  key_op_e               req_op;
-  logic [KEY_SLOT_W-1:0] req_slot;
-  logic [QUEUE_W-1:0]    req_queue;
-  logic [GEN_W-1:0]      req_gen;
-  logic                  req_need_full;
-  logic [KEY_W-1:0]      req_data;
+  logic                      req_valid;
+  logic                      req_ready;
+  key_op_e                   req_op;
+  logic     [KEY_SLOT_W-1:0] req_slot;
+  logic     [   QUEUE_W-1:0] req_queue;
+  logic     [     GEN_W-1:0] req_gen;
+  logic                      req_need_full;
+  logic     [     KEY_W-1:0] req_data;
 
-  logic                  rsp_valid;
-  key_rsp_e              rsp_status;
-  logic [GEN_W-1:0]      rsp_gen;
-  logic [KEY_W-1:0]      rsp_data;
+  logic                      rsp_valid;
+  key_rsp_e                  rsp_status;
+  logic     [     GEN_W-1:0] rsp_gen;
+  logic     [     KEY_W-1:0] rsp_data;
 
   modport client(
       output req_valid,

@@ -166,7 +166,8 @@ package dpq_pkg;
   endfunction
 
   // scratchpad bank map
-  function automatic logic [BANK_W-1:0] spad_bank(logic [SLOT_W-1:0] slot, logic [SADDR_W-1:0] addr);
+  function automatic logic [BANK_W-1:0] spad_bank(logic [SLOT_W-1:0] slot,
+                                                  logic [SADDR_W-1:0] addr);
     return {addr[7] ^ addr[2] ^ slot[2], addr[1] ^ slot[1], addr[0] ^ slot[0]};
   endfunction
 
@@ -193,12 +194,12 @@ package dpq_pkg;
   } smp_op_e;
 
   typedef enum logic [3:0] {
-    POLY_NTT        = 4'd0,
-    POLY_INTT       = 4'd1,
-    POLY_BASEMUL    = 4'd2,
+    POLY_NTT         = 4'd0,
+    POLY_INTT        = 4'd1,
+    POLY_BASEMUL     = 4'd2,
     POLY_BASEMUL_ACC = 4'd3,
-    POLY_ADD        = 4'd4,
-    POLY_SUB        = 4'd5
+    POLY_ADD         = 4'd4,
+    POLY_SUB         = 4'd5
   } poly_op_e;
 
   typedef enum logic [3:0] {
@@ -209,17 +210,17 @@ package dpq_pkg;
   } cod_op_e;
 
   typedef struct packed {
-    logic [3:0]         op;
-    logic               ctx;
-    logic [SLOT_W-1:0]  slot_a;
-    logic [SLOT_W-1:0]  slot_b;
-    logic [SLOT_W-1:0]  slot_c;
-    logic               ntt;
-    logic               compress;
-    logic               check;
-    logic [3:0]         d;
-    logic [1:0]         eta;
-    logic [LEN_W-1:0]   len;
+    logic [3:0]        op;
+    logic              ctx;
+    logic [SLOT_W-1:0] slot_a;
+    logic [SLOT_W-1:0] slot_b;
+    logic [SLOT_W-1:0] slot_c;
+    logic              ntt;
+    logic              compress;
+    logic              check;
+    logic [3:0]        d;
+    logic [1:0]        eta;
+    logic [LEN_W-1:0]  len;
   } cmd_t;
 
   // key store

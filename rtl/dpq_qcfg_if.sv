@@ -3,23 +3,23 @@ interface dpq_qcfg_if #(
 );
   import dpq_pkg::*;
 
-  logic [NUM_QUEUES-1:0][ADDR_W-1:0]      desc_base;
-  logic [NUM_QUEUES-1:0][ADDR_W-1:0]      cpl_base;
+  logic [NUM_QUEUES-1:0][     ADDR_W-1:0] desc_base;
+  logic [NUM_QUEUES-1:0][     ADDR_W-1:0] cpl_base;
   logic [NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2;
   logic [NUM_QUEUES-1:0]                  enable;
   logic [NUM_QUEUES-1:0]                  force_disable;
-  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0]    weight;
-  logic [NUM_QUEUES-1:0][IDX_W-1:0]       doorbell;
-  logic [QUANTUM_W-1:0]                   quantum;
+  logic [NUM_QUEUES-1:0][   WEIGHT_W-1:0] weight;
+  logic [NUM_QUEUES-1:0][      IDX_W-1:0] doorbell;
+  logic [ QUANTUM_W-1:0]                  quantum;
   logic [NUM_QUEUES-1:0]                  restart;
-  logic [IDX_W-1:0]                       restart_index;
+  logic [     IDX_W-1:0]                  restart_index;
 
-  logic [NUM_QUEUES-1:0][IDX_W-1:0]       head;
+  logic [NUM_QUEUES-1:0][      IDX_W-1:0] head;
   logic [NUM_QUEUES-1:0]                  busy;
   logic [NUM_QUEUES-1:0]                  halted;
-  logic [NUM_QUEUES-1:0][3:0]             halt_code;
-  logic [NUM_QUEUES-1:0][IDX_W-1:0]       halt_index;
-  logic [NUM_QUEUES-1:0][IDX_W-1:0]       cpl_index;
+  logic [NUM_QUEUES-1:0][            3:0] halt_code;
+  logic [NUM_QUEUES-1:0][      IDX_W-1:0] halt_index;
+  logic [NUM_QUEUES-1:0][      IDX_W-1:0] cpl_index;
   logic [NUM_QUEUES-1:0]                  done_pulse;
   logic [NUM_QUEUES-1:0]                  error_pulse;
   logic                                   init_done;
@@ -66,10 +66,5 @@ interface dpq_qcfg_if #(
       output error_pulse,
       output init_done
   );
-  modport cpl(
-      input cpl_base,
-      input ring_log2,
-      input restart,
-      input restart_index
-  );
+  modport cpl(input cpl_base, input ring_log2, input restart, input restart_index);
 endinterface

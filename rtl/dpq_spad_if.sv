@@ -1,22 +1,22 @@
 interface dpq_spad_if;
   import dpq_pkg::*;
 
-  logic                            wr_valid;
-  logic                            wr_ready;
-  logic                            wr_part;
-  logic [SLOT_W-1:0]               wr_slot;
-  logic [LANES-1:0]                wr_en;
-  logic [LANES-1:0][SADDR_W-1:0]   wr_addr;
-  logic [LANES-1:0][COEF_W-1:0]    wr_data;
+  logic                           wr_valid;
+  logic                           wr_ready;
+  logic                           wr_part;
+  logic [SLOT_W-1:0]              wr_slot;
+  logic [ LANES-1:0]              wr_en;
+  logic [ LANES-1:0][SADDR_W-1:0] wr_addr;
+  logic [ LANES-1:0][ COEF_W-1:0] wr_data;
 
-  logic                            rd_valid;
-  logic                            rd_ready;
-  logic                            rd_part;
-  logic [SLOT_W-1:0]               rd_slot;
-  logic [LANES-1:0][SADDR_W-1:0]   rd_addr;
+  logic                           rd_valid;
+  logic                           rd_ready;
+  logic                           rd_part;
+  logic [SLOT_W-1:0]              rd_slot;
+  logic [ LANES-1:0][SADDR_W-1:0] rd_addr;
 
-  logic                            rsp_valid;
-  logic [LANES-1:0][COEF_W-1:0]    rsp_data;
+  logic                           rsp_valid;
+  logic [ LANES-1:0][ COEF_W-1:0] rsp_data;
 
   modport client(
       output wr_valid,

@@ -3,7 +3,7 @@ interface dpq_stream_if;
 
   logic                      valid;
   logic                      ready;
-  logic [STREAM_W-1:0]       data;
+  logic [      STREAM_W-1:0] data;
   logic [STREAM_BYTES_W-1:0] nbytes;
   logic                      last;
 

@@ -30,41 +30,41 @@ module dpq_top
     input  logic                   s_axil_rready,
 
     // memory access
-    output logic [      AXI_ID_W-1:0] m_axi_awid,
-    output logic [        ADDR_W-1:0] m_axi_awaddr,
-    output logic [               7:0] m_axi_awlen,
-    output logic [               2:0] m_axi_awsize,
-    output logic [               1:0] m_axi_awburst,
-    output logic [               3:0] m_axi_awcache,
-    output logic [               2:0] m_axi_awprot,
-    output logic [    AXI_USER_W-1:0] m_axi_awuser,
-    output logic                      m_axi_awvalid,
-    input  logic                      m_axi_awready,
-    output logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
+    output logic [        AXI_ID_W-1:0] m_axi_awid,
+    output logic [          ADDR_W-1:0] m_axi_awaddr,
+    output logic [                 7:0] m_axi_awlen,
+    output logic [                 2:0] m_axi_awsize,
+    output logic [                 1:0] m_axi_awburst,
+    output logic [                 3:0] m_axi_awcache,
+    output logic [                 2:0] m_axi_awprot,
+    output logic [      AXI_USER_W-1:0] m_axi_awuser,
+    output logic                        m_axi_awvalid,
+    input  logic                        m_axi_awready,
+    output logic [  AXI_DATA_WIDTH-1:0] m_axi_wdata,
     output logic [AXI_DATA_WIDTH/8-1:0] m_axi_wstrb,
-    output logic                      m_axi_wlast,
-    output logic                      m_axi_wvalid,
-    input  logic                      m_axi_wready,
-    input  logic [      AXI_ID_W-1:0] m_axi_bid,
-    input  logic [               1:0] m_axi_bresp,
-    input  logic                      m_axi_bvalid,
-    output logic                      m_axi_bready,
-    output logic [      AXI_ID_W-1:0] m_axi_arid,
-    output logic [        ADDR_W-1:0] m_axi_araddr,
-    output logic [               7:0] m_axi_arlen,
-    output logic [               2:0] m_axi_arsize,
-    output logic [               1:0] m_axi_arburst,
-    output logic [               3:0] m_axi_arcache,
-    output logic [               2:0] m_axi_arprot,
-    output logic [    AXI_USER_W-1:0] m_axi_aruser,
-    output logic                      m_axi_arvalid,
-    input  logic                      m_axi_arready,
-    input  logic [      AXI_ID_W-1:0] m_axi_rid,
-    input  logic [AXI_DATA_WIDTH-1:0] m_axi_rdata,
-    input  logic [               1:0] m_axi_rresp,
-    input  logic                      m_axi_rlast,
-    input  logic                      m_axi_rvalid,
-    output logic                      m_axi_rready,
+    output logic                        m_axi_wlast,
+    output logic                        m_axi_wvalid,
+    input  logic                        m_axi_wready,
+    input  logic [        AXI_ID_W-1:0] m_axi_bid,
+    input  logic [                 1:0] m_axi_bresp,
+    input  logic                        m_axi_bvalid,
+    output logic                        m_axi_bready,
+    output logic [        AXI_ID_W-1:0] m_axi_arid,
+    output logic [          ADDR_W-1:0] m_axi_araddr,
+    output logic [                 7:0] m_axi_arlen,
+    output logic [                 2:0] m_axi_arsize,
+    output logic [                 1:0] m_axi_arburst,
+    output logic [                 3:0] m_axi_arcache,
+    output logic [                 2:0] m_axi_arprot,
+    output logic [      AXI_USER_W-1:0] m_axi_aruser,
+    output logic                        m_axi_arvalid,
+    input  logic                        m_axi_arready,
+    input  logic [        AXI_ID_W-1:0] m_axi_rid,
+    input  logic [  AXI_DATA_WIDTH-1:0] m_axi_rdata,
+    input  logic [                 1:0] m_axi_rresp,
+    input  logic                        m_axi_rlast,
+    input  logic                        m_axi_rvalid,
+    output logic                        m_axi_rready,
 
     // randomness
     input  logic              drbg_valid,
@@ -118,7 +118,7 @@ module dpq_top
   logic [NUM_CTX-1:0] scrub_busy;
   logic               kec_stop;
   logic               smp_stop;
-  logic [1:0]         stream_wr_idle;
+  logic [        1:0] stream_wr_idle;
   logic               engine_arvalid;
   logic               engine_rready;
   logic               engine_awvalid;
@@ -194,11 +194,11 @@ module dpq_top
   dpq_cpl #(
       .NUM_QUEUES(NUM_QUEUES)
   ) u_cpl (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .qcfg(qcfg.cpl),
-      .cpl(cpl.cpl),
-      .rec(rec.cpl)
+      .qcfg (qcfg.cpl),
+      .cpl  (cpl.cpl),
+      .rec  (rec.cpl)
   );
 
   // memory access
@@ -331,10 +331,10 @@ module dpq_top
   );
 
   dpq_poly u_poly (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cmd(poly_cmd.unit),
-      .bank(bank.poly)
+      .cmd  (poly_cmd.unit),
+      .bank (bank.poly)
   );
 
   dpq_codec u_codec (

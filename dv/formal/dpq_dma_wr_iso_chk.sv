@@ -11,29 +11,29 @@ module dpq_dma_wr_iso_chk
     localparam int unsigned RECORDS        = 4,
     localparam int unsigned RECORD_W       = $clog2(RECORDS)
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [       NUM_CTX-1:0]                cmd_valid,
-    input logic [       NUM_CTX-1:0]                cmd_ready,
-    input logic [       NUM_CTX-1:0][  QUEUE_W-1:0] cmd_queue,
-    input logic [       NUM_CTX-1:0]                in_valid,
-    input logic [       NUM_CTX-1:0]                in_ready,
-    input logic [       NUM_CTX-1:0][ STREAM_W-1:0] in_data,
-    input logic [       NUM_CTX-1:0]                ctx_idle,
-    input logic                                     rec_valid,
-    input logic                                     rec_ready,
-    input logic [        ADDR_W-1:0]                rec_addr,
-    input logic [       QUEUE_W-1:0]                rec_queue,
-    input logic [         REC_W-1:0]                rec_data,
-    input logic [      AXI_ID_W-1:0]                awid,
-    input logic [        ADDR_W-1:0]                awaddr,
-    input logic [    AXI_USER_W-1:0]                awuser,
-    input logic                                     awvalid,
-    input logic                                     awready,
-    input logic [AXI_DATA_WIDTH-1:0]                wdata,
-    input logic                                     wlast,
-    input logic                                     wvalid,
-    input logic                                     wready
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [       NUM_CTX-1:0]               cmd_valid,
+    input logic [       NUM_CTX-1:0]               cmd_ready,
+    input logic [       NUM_CTX-1:0][ QUEUE_W-1:0] cmd_queue,
+    input logic [       NUM_CTX-1:0]               in_valid,
+    input logic [       NUM_CTX-1:0]               in_ready,
+    input logic [       NUM_CTX-1:0][STREAM_W-1:0] in_data,
+    input logic [       NUM_CTX-1:0]               ctx_idle,
+    input logic                                    rec_valid,
+    input logic                                    rec_ready,
+    input logic [        ADDR_W-1:0]               rec_addr,
+    input logic [       QUEUE_W-1:0]               rec_queue,
+    input logic [         REC_W-1:0]               rec_data,
+    input logic [      AXI_ID_W-1:0]               awid,
+    input logic [        ADDR_W-1:0]               awaddr,
+    input logic [    AXI_USER_W-1:0]               awuser,
+    input logic                                    awvalid,
+    input logic                                    awready,
+    input logic [AXI_DATA_WIDTH-1:0]               wdata,
+    input logic                                    wlast,
+    input logic                                    wvalid,
+    input logic                                    wready
 );
 
   // burst sources in the order of their write addresses
@@ -44,8 +44,8 @@ module dpq_dma_wr_iso_chk
     case (id)
       AWID_CTX0: return 2'd0;
       AWID_CTX1: return 2'd1;
-      AWID_REC: return SOURCE_REC;
-      default: return SOURCE_NONE;
+      AWID_REC:  return SOURCE_REC;
+      default:   return SOURCE_NONE;
     endcase
   endfunction
 

@@ -8,59 +8,59 @@ module dpq_seq_iso_chk
     localparam int unsigned MODEL_W   = $clog2(MODEL),
     localparam int unsigned KEY_WORDS = KEY_W / STREAM_W
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               job_valid,
-    input logic                                               job_ctx,
-    input logic [      QUEUE_W-1:0]                           job_queue,
-    input logic [      NUM_CTX-1:0]                           ctx_free,
-    input logic [    CMD_UNITS-1:0]                           cmd_valid,
-    input logic [    CMD_UNITS-1:0]                           cmd_ready,
-    input logic [    CMD_UNITS-1:0]                           cmd_ctx,
-    input logic [    CMD_UNITS-1:0]                           cmd_done,
-    input logic [      NUM_CTX-1:0][CMD_UNITS-1:0]            issue_unit,
-    input logic [      NUM_CTX-1:0]                           key_request,
-    input logic [      NUM_CTX-1:0]                           key_done,
-    input logic [      NUM_CTX-1:0]                           key_write,
-    input logic                                               key_req_valid,
-    input key_op_e                                            key_req_op,
-    input logic [      QUEUE_W-1:0]                           key_req_queue,
-    input logic [        KEY_W-1:0]                           key_req_data,
-    input logic                                               key_rsp_valid,
-    input logic [        KEY_W-1:0]                           key_rsp_data,
-    input logic [      NUM_CTX-1:0][  SOURCES-1:0]            seed_write_valid,
-    input logic [      NUM_CTX-1:0][  SOURCES-1:0][STREAM_W-1:0] seed_write_data,
-    input logic [      NUM_CTX-1:0]                           seed_read_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            seed_read_data,
-    input logic [      NUM_CTX-1:0]                           rd_cmd_valid,
-    input logic [      NUM_CTX-1:0][  QUEUE_W-1:0]            rd_cmd_queue,
-    input logic [      NUM_CTX-1:0]                           wr_cmd_valid,
-    input logic [      NUM_CTX-1:0][  QUEUE_W-1:0]            wr_cmd_queue,
-    input logic [      NUM_CTX-1:0]                           rd_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            rd_data,
-    input logic [      NUM_CTX-1:0]                           wr_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            wr_data,
-    input logic                                               absorb_valid,
-    input logic                                               absorb_ready,
-    input logic [     STREAM_W-1:0]                           absorb_data,
-    input logic                                               codec_in_valid,
-    input logic                                               codec_in_ready,
-    input logic [     STREAM_W-1:0]                           codec_in_data,
-    input logic                                               sample_valid,
-    input logic                                               sample_ready,
-    input logic [     STREAM_W-1:0]                           sample_data,
-    input logic                                               squeeze_valid,
-    input logic [     STREAM_W-1:0]                           squeeze_data,
-    input logic                                               codec_out_valid,
-    input logic [     STREAM_W-1:0]                           codec_out_data,
-    input logic [      NUM_CTX-1:0]                           route_absorb_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            route_absorb_data,
-    input logic [      NUM_CTX-1:0]                           route_codec_in_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            route_codec_in_data,
-    input logic [      NUM_CTX-1:0]                           route_sample_valid,
-    input logic [      NUM_CTX-1:0][ STREAM_W-1:0]            route_sample_data,
-    input logic [      NUM_CTX-1:0]                           route_squeeze_valid,
-    input logic [      NUM_CTX-1:0]                           route_codec_out_valid
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 job_valid,
+    input logic                                                 job_ctx,
+    input logic    [  QUEUE_W-1:0]                              job_queue,
+    input logic    [  NUM_CTX-1:0]                              ctx_free,
+    input logic    [CMD_UNITS-1:0]                              cmd_valid,
+    input logic    [CMD_UNITS-1:0]                              cmd_ready,
+    input logic    [CMD_UNITS-1:0]                              cmd_ctx,
+    input logic    [CMD_UNITS-1:0]                              cmd_done,
+    input logic    [  NUM_CTX-1:0][CMD_UNITS-1:0]               issue_unit,
+    input logic    [  NUM_CTX-1:0]                              key_request,
+    input logic    [  NUM_CTX-1:0]                              key_done,
+    input logic    [  NUM_CTX-1:0]                              key_write,
+    input logic                                                 key_req_valid,
+    input key_op_e                                              key_req_op,
+    input logic    [  QUEUE_W-1:0]                              key_req_queue,
+    input logic    [    KEY_W-1:0]                              key_req_data,
+    input logic                                                 key_rsp_valid,
+    input logic    [    KEY_W-1:0]                              key_rsp_data,
+    input logic    [  NUM_CTX-1:0][  SOURCES-1:0]               seed_write_valid,
+    input logic    [  NUM_CTX-1:0][  SOURCES-1:0][STREAM_W-1:0] seed_write_data,
+    input logic    [  NUM_CTX-1:0]                              seed_read_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               seed_read_data,
+    input logic    [  NUM_CTX-1:0]                              rd_cmd_valid,
+    input logic    [  NUM_CTX-1:0][  QUEUE_W-1:0]               rd_cmd_queue,
+    input logic    [  NUM_CTX-1:0]                              wr_cmd_valid,
+    input logic    [  NUM_CTX-1:0][  QUEUE_W-1:0]               wr_cmd_queue,
+    input logic    [  NUM_CTX-1:0]                              rd_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               rd_data,
+    input logic    [  NUM_CTX-1:0]                              wr_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               wr_data,
+    input logic                                                 absorb_valid,
+    input logic                                                 absorb_ready,
+    input logic    [ STREAM_W-1:0]                              absorb_data,
+    input logic                                                 codec_in_valid,
+    input logic                                                 codec_in_ready,
+    input logic    [ STREAM_W-1:0]                              codec_in_data,
+    input logic                                                 sample_valid,
+    input logic                                                 sample_ready,
+    input logic    [ STREAM_W-1:0]                              sample_data,
+    input logic                                                 squeeze_valid,
+    input logic    [ STREAM_W-1:0]                              squeeze_data,
+    input logic                                                 codec_out_valid,
+    input logic    [ STREAM_W-1:0]                              codec_out_data,
+    input logic    [  NUM_CTX-1:0]                              route_absorb_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               route_absorb_data,
+    input logic    [  NUM_CTX-1:0]                              route_codec_in_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               route_codec_in_data,
+    input logic    [  NUM_CTX-1:0]                              route_sample_valid,
+    input logic    [  NUM_CTX-1:0][ STREAM_W-1:0]               route_sample_data,
+    input logic    [  NUM_CTX-1:0]                              route_squeeze_valid,
+    input logic    [  NUM_CTX-1:0]                              route_codec_out_valid
 );
 
   localparam int unsigned KECCAK = 0;
@@ -111,7 +111,7 @@ module dpq_seq_iso_chk
       for (int c = 0; c < NUM_CTX; c++) begin
         if (job_valid && job_ctx == 1'(c)) begin
           running[c] <= 1'b1;
-          queue[c] <= job_queue;
+          queue[c]   <= job_queue;
         end else if (ctx_free[c]) begin
           running[c] <= 1'b0;
         end
@@ -202,8 +202,9 @@ module dpq_seq_iso_chk
         && (!wr_cmd_valid[c] || (running[c] && wr_cmd_queue[c] == queue[c]));
     assign key_to_requester[c] = !key_done[c] || (requester == 1'(c));
     assign squeeze_own[c] = !(squeeze_valid && route_squeeze_valid[c]) || unit_runs(KECCAK, 1'(c));
-    assign codec_out_own[c] = !(codec_out_valid && route_codec_out_valid[c])
-        || unit_runs(CODEC, 1'(c));
+    assign codec_out_own[c] = !(codec_out_valid && route_codec_out_valid[c]) || unit_runs(
+        CODEC, 1'(c)
+    );
   end
 
   assign key_own_queue = !key_req_valid || (running[requester]
@@ -221,12 +222,15 @@ module dpq_seq_iso_chk
     return found;
   endfunction
 
-  assign absorb_own = !(absorb_valid && absorb_ready)
-      || beat_from_runner(KECCAK, route_absorb_valid, route_absorb_data, absorb_data);
-  assign codec_in_own = !(codec_in_valid && codec_in_ready)
-      || beat_from_runner(CODEC, route_codec_in_valid, route_codec_in_data, codec_in_data);
-  assign sample_own = !(sample_valid && sample_ready)
-      || beat_from_runner(SAMPLER, route_sample_valid, route_sample_data, sample_data);
+  assign absorb_own = !(absorb_valid && absorb_ready) || beat_from_runner(
+      KECCAK, route_absorb_valid, route_absorb_data, absorb_data
+  );
+  assign codec_in_own = !(codec_in_valid && codec_in_ready) || beat_from_runner(
+      CODEC, route_codec_in_valid, route_codec_in_data, codec_in_data
+  );
+  assign sample_own = !(sample_valid && sample_ready) || beat_from_runner(
+      SAMPLER, route_sample_valid, route_sample_data, sample_data
+  );
 
   // data: the secret reaches the seed registers, streams and units of its own job only
   logic [NUM_CTX-1:0] seed_clean;
@@ -248,11 +252,16 @@ module dpq_seq_iso_chk
   end
 
   assign commit_clean = !key_req_valid || key_req_op != KEY_COMMIT || owns_secret[requester]
-      || !key_has(key_req_data);
-  assign units_clean = (!(absorb_valid && absorb_ready && absorb_data == secret)
-      || unit_secret(KECCAK)) && (!(codec_in_valid && codec_in_ready && codec_in_data == secret)
-      || unit_secret(CODEC)) && (!(sample_valid && sample_ready && sample_data == secret)
-      || unit_secret(SAMPLER));
+      || !key_has(
+      key_req_data
+  );
+  assign units_clean = (!(absorb_valid && absorb_ready && absorb_data == secret) || unit_secret(
+      KECCAK
+  )) && (!(codec_in_valid && codec_in_ready && codec_in_data == secret) || unit_secret(
+      CODEC
+  )) && (!(sample_valid && sample_ready && sample_data == secret) || unit_secret(
+      SAMPLER
+  ));
 
 `ifdef FORMAL
   assert_command_own_ctx :

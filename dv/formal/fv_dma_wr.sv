@@ -5,24 +5,24 @@ module fv_dma_wr
     parameter  int unsigned AXI_DATA_WIDTH = 128,
     localparam int unsigned IDS            = 4
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [       NUM_CTX-1:0]              cmd_valid,
-    input logic [       NUM_CTX-1:0][ ADDR_W-1:0] cmd_addr,
-    input logic [       NUM_CTX-1:0][  LEN_W-1:0] cmd_len,
-    input logic [       NUM_CTX-1:0][QUEUE_W-1:0] cmd_queue,
-    input logic [       NUM_CTX-1:0]              in_valid,
-    input logic [       NUM_CTX-1:0][STREAM_W-1:0] in_data,
-    input logic [       NUM_CTX-1:0]              ctx_abort,
-    input logic                                   rec_valid,
-    input logic [        ADDR_W-1:0]              rec_addr,
-    input logic [       QUEUE_W-1:0]              rec_queue,
-    input logic [         REC_W-1:0]              rec_data,
-    input logic                                   awready,
-    input logic                                   wready,
-    input logic [      AXI_ID_W-1:0]              bid,
-    input logic [               1:0]              bresp,
-    input logic                                   bvalid
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [ NUM_CTX-1:0]               cmd_valid,
+    input logic [ NUM_CTX-1:0][  ADDR_W-1:0] cmd_addr,
+    input logic [ NUM_CTX-1:0][   LEN_W-1:0] cmd_len,
+    input logic [ NUM_CTX-1:0][ QUEUE_W-1:0] cmd_queue,
+    input logic [ NUM_CTX-1:0]               in_valid,
+    input logic [ NUM_CTX-1:0][STREAM_W-1:0] in_data,
+    input logic [ NUM_CTX-1:0]               ctx_abort,
+    input logic                              rec_valid,
+    input logic [  ADDR_W-1:0]               rec_addr,
+    input logic [ QUEUE_W-1:0]               rec_queue,
+    input logic [   REC_W-1:0]               rec_data,
+    input logic                              awready,
+    input logic                              wready,
+    input logic [AXI_ID_W-1:0]               bid,
+    input logic [         1:0]               bresp,
+    input logic                              bvalid
 );
 
   dpq_dmacmd_if cmd[NUM_CTX] ();
@@ -62,9 +62,9 @@ module fv_dma_wr
   end
 
   assign rec.valid = rec_valid;
-  assign rec.addr = rec_addr;
+  assign rec.addr  = rec_addr;
   assign rec.queue = rec_queue;
-  assign rec.data = rec_data;
+  assign rec.data  = rec_data;
 
   dpq_dma_wr #(
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
@@ -176,8 +176,7 @@ module fv_dma_wr
       assert (dut.aw_last_grant != 2'd3);
       assert (dut.u_dma_wr_iso_chk.order_count + 4'(aw_new) == 4'(dut.order_fifo.count)
               + 4'(w_tail));
-      assert (dut.u_dma_wr_iso_chk.order_tail == order_head
-              + 3'(dut.u_dma_wr_iso_chk.order_count));
+      assert (dut.u_dma_wr_iso_chk.order_tail == order_head + 3'(dut.u_dma_wr_iso_chk.order_count));
       assert (dut.order_fifo.count <= 3'd4);
       assert (dut.order_fifo.empty ? dut.w_beat == '0 : dut.w_beat <= dut.order_last_beat);
       assert (!wvalid || wlast || (!dut.order_fifo.empty
@@ -221,7 +220,7 @@ module fv_dma_wr
         end
         if (!dut.order_fifo.empty && dut.order_src == 2'(c)) queued = queued - 6'(dut.w_beat);
         stored = dut.ring_write[c] - dut.ring_read[c];
-        sent = dut.ring_issued[c] - dut.ring_read[c];
+        sent   = dut.ring_issued[c] - dut.ring_read[c];
         unsent = dut.ring_write[c] - dut.ring_issued[c];
         assert ({1'b0, sent} == queued);
 
@@ -350,8 +349,7 @@ module fv_dma_wr
               + 1'(dut.rec_data_fifo.count));
       assert (dut.u_dma_wr_iso_chk.record_addr_count == 3'(dut.rec_addr_fifo.count)
               + 3'(aw_new_rec));
-      assert (dut.u_dma_wr_iso_chk.record_data_count == 3'(dut.rec_data_fifo.count)
-              + 3'(rec_tail));
+      assert (dut.u_dma_wr_iso_chk.record_data_count == 3'(dut.rec_data_fifo.count) + 3'(rec_tail));
       assert (dut.u_dma_wr_iso_chk.record_tail == dut.u_dma_wr_iso_chk.record_addr_head
               + 2'(dut.u_dma_wr_iso_chk.record_addr_count));
       assert (dut.u_dma_wr_iso_chk.record_tail == dut.u_dma_wr_iso_chk.record_data_head

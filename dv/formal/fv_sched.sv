@@ -343,8 +343,9 @@ module fv_sched
           if (resolving && dut.cur_q == QW'(q)) assert (dut.held_valid_q[q]);
           if (resolving && dut.cur_q != QW'(q)) begin
             assert (!dut.u_start_chk.turns_seen[q][dut.cur_q]);
-            assert (!behind(dut.cur_q, QW'(q), dut.pointer_q)
-                    || dut.u_start_chk.turns_seen[q] == '0);
+            assert (!behind(
+                dut.cur_q, QW'(q), dut.pointer_q
+            ) || dut.u_start_chk.turns_seen[q] == '0);
           end
           if (idle || dut.cur_q != QW'(q)) begin
             assert (wait_age[q] == '0 || dut.pass_q[q]);

@@ -4,42 +4,42 @@ module fv_seq
     parameter  int unsigned NUM_QUEUES = 4,
     localparam int unsigned CMD_UNITS  = 4
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  job_valid,
-    input logic                                  job_ctx,
-    input job_t                                  job_desc,
-    input logic [      NUM_CTX-1:0]              job_abort,
-    input logic [    CMD_UNITS-1:0]              cmd_ready,
-    input logic [    CMD_UNITS-1:0]              cmd_done,
-    input logic [    CMD_UNITS-1:0]              cmd_flag,
-    input logic                                  absorb_ready,
-    input logic                                  squeeze_valid,
-    input logic [     STREAM_W-1:0]              squeeze_data,
-    input logic [STREAM_BYTES_W-1:0]             squeeze_nbytes,
-    input logic                                  squeeze_last,
-    input logic                                  sample_ready,
-    input logic                                  sample_stop,
-    input logic                                  codec_in_ready,
-    input logic                                  codec_out_valid,
-    input logic [     STREAM_W-1:0]              codec_out_data,
-    input logic [      NUM_CTX-1:0]              rd_cmd_ready,
-    input logic [      NUM_CTX-1:0]              wr_cmd_ready,
-    input logic [      NUM_CTX-1:0]              rd_valid,
-    input logic [      NUM_CTX-1:0][STREAM_W-1:0] rd_data,
-    input logic [      NUM_CTX-1:0]              rd_err,
-    input logic [      NUM_CTX-1:0]              wr_ready,
-    input logic [      NUM_CTX-1:0]              rd_idle,
-    input logic [      NUM_CTX-1:0]              wr_idle,
-    input logic [      NUM_CTX-1:0]              wr_err,
-    input logic                                  key_req_ready,
-    input logic                                  key_rsp_valid,
-    input key_rsp_e                              key_rsp_status,
-    input logic [        GEN_W-1:0]              key_rsp_gen,
-    input logic [        KEY_W-1:0]              key_rsp_data,
-    input logic [      NUM_CTX-1:0]              scrub_busy,
-    input logic                                  drbg_valid,
-    input logic [       DRBG_W-1:0]              drbg_data
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        job_valid,
+    input logic                                        job_ctx,
+    input job_t                                        job_desc,
+    input logic     [       NUM_CTX-1:0]               job_abort,
+    input logic     [     CMD_UNITS-1:0]               cmd_ready,
+    input logic     [     CMD_UNITS-1:0]               cmd_done,
+    input logic     [     CMD_UNITS-1:0]               cmd_flag,
+    input logic                                        absorb_ready,
+    input logic                                        squeeze_valid,
+    input logic     [      STREAM_W-1:0]               squeeze_data,
+    input logic     [STREAM_BYTES_W-1:0]               squeeze_nbytes,
+    input logic                                        squeeze_last,
+    input logic                                        sample_ready,
+    input logic                                        sample_stop,
+    input logic                                        codec_in_ready,
+    input logic                                        codec_out_valid,
+    input logic     [      STREAM_W-1:0]               codec_out_data,
+    input logic     [       NUM_CTX-1:0]               rd_cmd_ready,
+    input logic     [       NUM_CTX-1:0]               wr_cmd_ready,
+    input logic     [       NUM_CTX-1:0]               rd_valid,
+    input logic     [       NUM_CTX-1:0][STREAM_W-1:0] rd_data,
+    input logic     [       NUM_CTX-1:0]               rd_err,
+    input logic     [       NUM_CTX-1:0]               wr_ready,
+    input logic     [       NUM_CTX-1:0]               rd_idle,
+    input logic     [       NUM_CTX-1:0]               wr_idle,
+    input logic     [       NUM_CTX-1:0]               wr_err,
+    input logic                                        key_req_ready,
+    input logic                                        key_rsp_valid,
+    input key_rsp_e                                    key_rsp_status,
+    input logic     [         GEN_W-1:0]               key_rsp_gen,
+    input logic     [         KEY_W-1:0]               key_rsp_data,
+    input logic     [       NUM_CTX-1:0]               scrub_busy,
+    input logic                                        drbg_valid,
+    input logic     [        DRBG_W-1:0]               drbg_data
 );
 
   dpq_job_if job ();
@@ -61,8 +61,8 @@ module fv_seq
   logic drbg_ready;
 
   assign job.valid = job_valid;
-  assign job.ctx = job_ctx;
-  assign job.job = job_desc;
+  assign job.ctx   = job_ctx;
+  assign job.job   = job_desc;
   assign job.abort = job_abort;
 
   // the datapath units are cut: each answers in order for the commands it has taken

@@ -495,14 +495,18 @@ task automatic test_cancel();
   key_delay_max = 300;
   post(queue, job_desc(queue, 1, 1, 1, 20), 500);
   while (!(key.req_valid && key.req_ready)) @(negedge clk);
-  head_before = int'(qcfg.head[queue]);
+  head_before   = int'(qcfg.head[queue]);
   enable[queue] = 1'b0;
   while (qcfg.busy[queue]) @(negedge clk);
   repeat (400) @(negedge clk);
   checks++;
   if (handed[queue] != 0 || records_written[queue] != 0 || int'(qcfg.head[queue]) != head_before)
-    fail($sformatf("cancel: %0d handed, %0d records, head %0d", handed[queue],
-                   records_written[queue], qcfg.head[queue]));
+    fail($sformatf(
+         "cancel: %0d handed, %0d records, head %0d",
+         handed[queue],
+         records_written[queue],
+         qcfg.head[queue]
+         ));
   key_delay_max = 4;
   refetch_ok[queue] = 1;
   enable[queue] = 1'b1;
@@ -645,8 +649,12 @@ task automatic test_doorbell_rewind();
     repeat (2500) @(negedge clk);
     checks++;
     if (handed[queue] != round + 1 || records_written[queue] != round + 1)
-      fail($sformatf("doorbell rewind %0d: %0d handed, %0d records", round, handed[queue],
-                     records_written[queue]));
+      fail($sformatf(
+           "doorbell rewind %0d: %0d handed, %0d records",
+           round,
+           handed[queue],
+           records_written[queue]
+           ));
     if (fetches_seen != fetched) fail($sformatf("doorbell rewind %0d: fetched again", round));
     if (int'(qcfg.head[queue]) != head_before + 1)
       fail($sformatf("doorbell rewind %0d: Q_HEAD %0d", round, qcfg.head[queue]));
