@@ -10,8 +10,8 @@ indexed by the storage pair (i, i + 128).
 Usage: gen_poly_tables.py [OUTPUT], default rtl/dpq_poly_tables_pkg.sv.
 """
 
+import argparse
 import pathlib
-import sys
 
 Q = 3329
 ZETA = 17
@@ -57,10 +57,11 @@ def render():
     return "\n".join(lines) + "\n"
 
 
-def main(argv):
-    output = pathlib.Path(argv[1]) if len(argv) > 1 else DEFAULT_OUTPUT
-    output.write_text(render())
+def main():
+    parser = argparse.ArgumentParser(description="Write the polynomial unit's constant tables.")
+    parser.add_argument("output", nargs="?", type=pathlib.Path, default=DEFAULT_OUTPUT)
+    parser.parse_args().output.write_text(render())
 
 
 if __name__ == "__main__":
-    main(sys.argv)
+    main()
