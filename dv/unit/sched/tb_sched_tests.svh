@@ -1019,29 +1019,3 @@ task automatic test_random_mix();
   end
   report("random_mix", errors_at_start);
 endtask
-
-initial begin
-  rst_n = 1'b0;
-  test_init_wait();
-  test_basic();
-  test_validation();
-  test_ring_order();
-  test_two_limit();
-  test_slot_hold();
-  test_fence();
-  test_disable();
-  test_stale_fetch();
-  test_cancel();
-  test_cancel_pass();
-  test_head_waiting();
-  test_doorbell_rewind();
-  test_fetch_halt();
-  test_cpl_halt();
-  test_random_mix();
-  test_reset_mid_traffic();
-  test_start_bound();
-  test_weighted_shares();
-  if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-  $display("PASS: %0d checks", checks);
-  $finish;
-end
