@@ -47,9 +47,9 @@ W is ``AXI_DATA_WIDTH``.
 Reset
 -----
 
-While ``rst_n`` is low every valid and ready output of the block is low, so no port accepts or offers a transfer, and ``irq`` is low. All registers return to their reset values, every key slot becomes unbound and empty, and both jobs in flight are lost without records.
+While ``rst_n`` is low every valid and ready output of the block is low, so no port accepts or offers a transfer. ``irq`` is low from the first clock edge of the reset. All registers return to their reset values, every key slot becomes unbound and empty, and both jobs in flight are lost without records.
 
-In the first cycle after ``rst_n`` rises the register file accepts accesses. ``ENGINE_STATUS.INIT_DONE`` is low while the engine scrubs both scratchpad partitions, both jobs' seed registers and every key slot, and it rises within 1,000 cycles. No descriptor is fetched and no slot command is carried out before ``INIT_DONE``. A doorbell written earlier is kept and acted on after it.
+In the first cycle after ``rst_n`` rises the register file accepts accesses. ``ENGINE_STATUS.INIT_DONE`` is low while the engine scrubs both scratchpad partitions and every key slot, and it rises within 1,000 cycles. No descriptor is fetched before ``INIT_DONE``, and a doorbell written earlier is kept and acted on after it. A slot command written earlier waits with ``P_SLOT_CMD.BUSY`` high until every key slot has been scrubbed, which can be before ``INIT_DONE`` rises.
 
 ``rst_n`` resets the attached AXI4 path too: the interconnect and memory behind ``m_axi_*`` must drop every transaction of the engine that is in progress when ``rst_n`` is asserted, so that no response or write data of a transaction from before the reset reaches the engine after it. The engine cannot tell such a stale response from a new one. The testbench resets its memory model with ``rst_n``.
 
@@ -78,7 +78,7 @@ Offset   Name                   Access Reset     Fields
 0x01C    ``Q_HEAD``             RO     0         [12:0] index of the next descriptor to dispatch or refuse
 0x020    ``Q_CPL_INDEX``        RO     0         [12:0] index of the next record to be written
 0x024    ``Q_STATUS``           RO     0         [0] ``ENABLED``, [1] ``BUSY``, [2] ``HALTED``, [3] ``FORCED``, [7:4] halt code, [28:16] halt index
-0x028    ``Q_RESTART``          WO               [12:0] restart index
+0x028    ``Q_RESTART``          WO               [12:0] restart index, reads as zero
 0x02C    ``Q_IRQ_STATUS``       W1C    0         [0] ``DONE``, [1] ``ERROR``
 0x030    ``Q_IRQ_ENABLE``       RW     0         [0] ``DONE``, [1] ``ERROR``
 0x034    ``Q_ENGINE_STATUS``    RO     0         [0] ``INIT_DONE``
@@ -86,7 +86,9 @@ Offset   Name                   Access Reset     Fields
 
 Writes of ``Q_DESC_BASE_*``, ``Q_CPL_BASE_*`` and ``Q_RING_LOG2`` are refused unless ``Q_CTRL.ENABLE`` is zero and ``Q_STATUS.BUSY`` is zero. ``Q_RING_LOG2`` refuses values outside 1 to 12, and any write while the ring holds a descriptor (producer, head and completion index not all equal). While ``Q_RING_LOG2`` is zero, its reset value, the queue has no ring: a doorbell write and a write that sets ``Q_CTRL.ENABLE`` are refused. Low address bits below the alignment are ignored on write and read as zero.
 
-``Q_STATUS.ENABLED`` is ``Q_CTRL.ENABLE`` and not force-disabled. ``BUSY`` is high while the queue has a descriptor being fetched, a job in flight, or a record waiting or being written. ``FORCED`` mirrors the queue's ``P_FORCE_DISABLE`` bit. ``HALTED``, the halt code and the halt index are described under Errors.
+``Q_STATUS.ENABLED`` is ``Q_CTRL.ENABLE`` and not force-disabled. ``FORCED`` mirrors the queue's ``P_FORCE_DISABLE`` bit. ``HALTED``, the halt code and the halt index are described under Errors.
+
+``BUSY`` is high while a descriptor fetch of the queue is outstanding, while its head descriptor is between its grant and its hand-off or refusal, while a job of the queue is in flight, while a record of the queue waits or is being written (up to its write response), and from a halting error until ``HALTED`` is shown. A head descriptor that has been fetched and waits for a grant or a free context does not hold ``BUSY`` high. Such a descriptor is dropped when the queue stops and fetched again from ``Q_HEAD`` when the queue next runs, so a configuration write, which needs the queue disabled, never meets it.
 
 Privileged page
 ~~~~~~~~~~~~~~~
@@ -97,13 +99,13 @@ Offset         Name                       Access Reset     Fields
 0x000          ``P_ENGINE_STATUS``        RO     0         [0] ``INIT_DONE``
 0x004          ``P_QUANTUM``              RW     512       [15:0] deficit quantum, 1 to 65535
 0x008          ``P_FORCE_DISABLE``        RW     0         bit q force-disables queue q
-0x00C          ``P_SLOT_CMD``             RW     0         write: [6:0] slot, [12:8] queue, [16] 1 bind, 0 unbind; read: [31] ``BUSY``
+0x00C          ``P_SLOT_CMD``             RW     0         [6:0] slot, [12:8] queue, [16] 1 bind or 0 unbind, [31] ``BUSY`` (read only)
 0x010          ``P_PARAMS``               RO               [5:0] ``NUM_QUEUES``, [15:8] ``NUM_KEY_SLOTS``, [16] 1 for a 128-bit bus
 0x100 + 4q     ``P_WEIGHT[q]``            RW     1         [3:0] weight of queue q, 1 to 8
 0x400 + 4s     ``P_SLOT_INFO[s]``         RO     0         [4:0] owner, [8] ``BOUND``, [9] ``FULL``, [31:16] bind generation
 ============== ========================== ====== ========= ==========================================================
 
-``P_WEIGHT`` refuses values outside 1 to 8, ``P_QUANTUM`` refuses zero, and a ``P_SLOT_CMD`` write is refused while ``BUSY`` is high, or when the slot is ``NUM_KEY_SLOTS`` or more, or the queue is ``NUM_QUEUES`` or more. ``P_WEIGHT`` and ``P_SLOT_INFO`` entries beyond the build's queues and slots are unmapped.
+``P_WEIGHT`` refuses values outside 1 to 8 and ``P_QUANTUM`` values outside 1 to 65535. A ``P_SLOT_CMD`` write is refused while ``BUSY`` is high or when the slot is ``NUM_KEY_SLOTS`` or more, and a bind is also refused when the queue is ``NUM_QUEUES`` or more. An unbind ignores the queue field. A read of ``P_SLOT_CMD`` returns the last command accepted, with ``BUSY``. ``P_WEIGHT`` and ``P_SLOT_INFO`` entries beyond the build's queues and slots are unmapped.
 
 Interrupts
 ~~~~~~~~~~
@@ -190,16 +192,16 @@ Code  Name                Meaning
 Job flow and ordering
 ---------------------
 
-The scheduler fetches the head descriptor of a chosen queue with one 64-byte read, checks it, and either refuses it at once (a record with ``DESC_INVALID``, ``SLOT_DENIED`` or ``SLOT_EMPTY``, no buffer touched, no context used) or hands it to a free job context. The job reads its inputs once, writes its outputs, and ends when every write of its buffers has its write response. Its record is then written. A job's ``CYCLES`` counts from the cycle it was handed to a context to the cycle it ended.
+The scheduler fetches the head descriptor of a queue with one 64-byte read and checks it. When the queue is granted (see Scheduling) the scheduler either refuses the descriptor (a record with ``DESC_INVALID``, ``SLOT_DENIED`` or ``SLOT_EMPTY``, no buffer touched, no context used) or hands it to a free job context. A grant needs a free context, also when the descriptor is then refused. When both contexts are free the job goes to context 0. The job reads its inputs once, writes its outputs, and ends when every write of its buffers has its write response. Its record is then written. A job's ``CYCLES`` counts from the cycle it was handed to a context to the cycle it ended.
 
-Records of a queue are written in ring order, one at a time: the next record's write is issued only after the previous one's OKAY response. A job that ends while an older job of its queue is still running keeps its record until the older record is written. After every OKAY, ``Q_CPL_INDEX`` advances by one and ``IRQ_STATUS.DONE`` is set. Every fetched descriptor gets exactly one record unless its queue halts.
+Records of a queue are written in ring order, one at a time: the next record's write is issued only after the previous one's OKAY response. A job that ends while an older job of its queue is still running keeps its record until the older record is written. After every OKAY, ``Q_CPL_INDEX`` advances by one and ``IRQ_STATUS.DONE`` is set. Every descriptor that is dispatched or refused gets exactly one record unless its queue halts. Records of different queues are written in no fixed order.
 
 A queue has at most two descriptors dispatched and not yet completed. A descriptor with ``KEY_SLOT`` is not dispatched while an older in-flight job of its queue names the same slot, so jobs on one slot run in ring order. A descriptor with ``FENCE`` is not dispatched while any older job of its queue is in flight. Without ``FENCE``, two jobs of one queue may run at once and their buffer reads and writes are unordered with respect to each other: a job that reads a buffer written by an older job of its queue needs ``FENCE``.
 
 Key slots
 ---------
 
-The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL``, only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot check is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low.
+The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL`` (replacing any seed the slot held), only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot access (the check at dispatch, the seed read or the commit) is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. ``P_SLOT_INFO`` shows the slot as it is when the read is carried out, so while ``P_SLOT_CMD.BUSY`` is high it can show the slot before or after the command. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low.
 
 The bind generation is 16 bits and wraps, so a KeyGen's commit also requires that no bind or unbind of the slot has been carried out since the slot was last checked for its owner. A job naming a slot is not dispatched while an older job of its queue naming the same slot is in flight, so the last such check before a KeyGen's commit is its own check at dispatch. A KeyGen whose slot is rebound while it runs therefore completes with ``SLOT_DENIED``, whatever the number of rebinds, even when the generation has come back to its value at dispatch.
 
@@ -209,9 +211,9 @@ Scheduling
 Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed deficit. The deficit is kept per unit of weight, as a balance B equal to the deficit in cycles times 840/w (840 is the least common multiple of 1 to 8), so balances of queues with different weights compare directly and every charge is exact. B is zero after reset and after a restart, is 32 bits wide and saturates at -2^31.
 
 - A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while ``(Q_HEAD - Q_CPL_INDEX) mod 2^(n+1)`` is 2 or more (two descriptors dispatched or refused and without a record), while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
-- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below, and zero for a descriptor that will be refused). K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue whose head was dispatched or refused, in queue-number order.
+- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below). E is zero for a head that the fetch found invalid, which will be refused with ``DESC_INVALID``. A head that the slot check at dispatch refuses has the estimate of its operation, because that check comes after the grant. K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue whose head was dispatched or refused, in queue-number order, with queue 0 first after reset.
 - A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end, with the w of the dispatch. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1. A refused descriptor is charged nothing.
-- When a context is free, at least one queue is eligible, every eligible queue is in debt (B below zero) and none of them holds a first-job pass, every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
+- When a context is free, at least one queue is eligible, every eligible queue is in debt (B below zero) and none of them holds a first-job pass, every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill or correction raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by a refill. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
 - A queue receives a first-job pass when a descriptor is posted to its empty ring while it has no job in flight. The pass is kept until the queue's head is dispatched or refused, its ring is empty again, or it halts. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. A pass holder is waiting while it is backlogged and its head is not held back. While any pass holder is waiting, the keys are set aside and grants go in rotation: the grant goes to the first queue after the last queue whose head was dispatched or refused, in queue-number order, that is eligible and not in debt or is a waiting pass holder, and while that queue's head is still being fetched no grant is made.
 
 The estimates E are:
@@ -226,7 +228,7 @@ Decaps,    7,000   10,200  14,000
 key slot
 ========== ======= ======= ========
 
-Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, and a change of a weight applies from the next charge and the next head fetch of the queue. With any weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance. A queue that posts one descriptor each time it is idle therefore gets a pass for every job, and its debt never holds it back.
+Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, except that a balance above the new cap of 840 * ``P_QUANTUM`` is lowered to it at once. A change of a weight applies from the next charge and the next head fetch of the queue. With any weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance. A queue that posts one descriptor each time it is idle therefore gets a pass for every job, and its debt never holds it back.
 
 Fairness is measured on the records. Take the completed jobs of all queues in record-write order and, for every window of 1,000 consecutive records, the sum S_q of ``CYCLES`` over queue q's records in the window and S the sum over all queues. A queue's share is S_q / S and its weighted share is w_q divided by the sum of the weights of the queues that are backlogged throughout the window. The error of a queue in a window is the absolute difference of the two shares divided by the weighted share, and the requirement is an error of at most 5% for every queue and window.
 
@@ -263,12 +265,12 @@ job context 1    AW 2  output buffers of the job in context 1
 records          AW 3  16-byte completion records
 ================ ===== ======================================================
 
-At most eight reads are outstanding. The engine always accepts read data (``rready`` is high outside reset) and write responses (``bready`` is high outside reset). Write data of each burst is ready before its write address is issued, and write data follows write-address order. Responses of one ID are expected in request order, as AXI4 requires. Requests of different IDs are unordered.
+At most eight reads are outstanding, and at most 31 write bursts of each ID. The engine always accepts read data and write responses (``rready`` and ``bready`` are high from the second cycle after reset). Any response other than OKAY counts as an error. Write data of each burst is ready before its write address is issued, and write data follows write-address order. Responses of one ID are expected in request order, as AXI4 requires. Requests of different IDs are unordered.
 
 DRBG
 ----
 
-The engine takes 64-bit words from the DRBG with a valid/ready handshake, byte 0 in bits 7:0. KeyGen takes 8 words (d then z, 32 bytes each) and Encaps takes 4 words (m). A job takes its words in one unbroken run, and one job's run never interleaves with the other job's. The order of two jobs' runs is the order in which the jobs reach their DRBG step. An aborted job discards the words it has taken, and the next job starts a fresh run. A job that waits for a word never delays the other job's use of other units. ``drbg_ready`` is low in reset and whenever no job waits for a word. A job aborted while it waits for a word stops waiting at once, so an abort never depends on the DRBG.
+The engine takes 64-bit words from the DRBG with a valid/ready handshake, byte 0 in bits 7:0. KeyGen takes 8 words (d then z, 32 bytes each) and Encaps takes 4 words (m). A job takes its words in one unbroken run, and one job's run never interleaves with the other job's. The order of two jobs' runs is the order in which the jobs reach their DRBG step, and when both reach it in the same cycle the job that started first goes first. An aborted job discards the words it has taken, and the next job starts a fresh run. A job that waits for a word never delays the other job's use of other units. ``drbg_ready`` is low in reset and whenever no job waits for a word. A job aborted while it waits for a word stops waiting at once, so an abort never depends on the DRBG.
 
 Errors
 ------
@@ -287,9 +289,11 @@ SLVERR or DECERR on a record write                       halt with code 2       
 queue disabled with a job in flight                      job aborts, record ``ABORTED``             stops fetching
 ======================================================== ========================================== ================
 
-A halt aborts every job of the queue, discards its records that are not yet written, and stops fetching. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit; the write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
+A halt aborts every job of the queue, discards its records that are not yet written, and stops fetching. The halt code is that of the first error, and a descriptor fetch error and a record write error of one queue in the same cycle give code 2. A descriptor fetch that returns after its queue stopped is discarded, with or without an error, so it never halts the queue. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit. The write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
 
-Disabling a queue (``Q_CTRL.ENABLE`` cleared or its ``P_FORCE_DISABLE`` bit set) stops fetching at once. A descriptor fetch in progress completes and the descriptor is not dispatched: the head does not advance. A job in flight is aborted and its record is written with ``ABORTED`` in ring order. A record already waiting is written. ``BUSY`` falls when the queue's jobs and records are gone. Enabling the queue again resumes from ``Q_HEAD``. When a disable meets the end of a job in the same cycles, the record carries either ``OK`` or ``ABORTED``.
+Disabling a queue (``Q_CTRL.ENABLE`` cleared or its ``P_FORCE_DISABLE`` bit set) stops fetching at once. A descriptor fetch in progress completes and the descriptor is not dispatched, so the head does not advance. A job in flight is aborted and its record is written with ``ABORTED`` in ring order. A record already waiting is written. ``BUSY`` falls when the queue's jobs and records are gone. Enabling the queue again resumes from ``Q_HEAD``.
+
+A job that has not ended by the cycle in which the write response of the disabling register write is first offered is aborted. Its record carries ``ABORTED``, unless an error had aborted the job in an earlier cycle (a bus error, a failed modulus or hash check, or a failed slot read) and it keeps that status. A job ends two or more cycles after the last write response of its buffers is accepted, so a job whose last write response is accepted in the cycle before that register write response, or later, is always aborted.
 
 An aborted job stops issuing work, drops its streams at the next block or beat boundary, accepts and drops every outstanding AXI response of its own, and ends. Apart from the wait for its outstanding AXI responses, an abort completes within 2,000 cycles. It never affects the other job.
 
