@@ -1,7 +1,7 @@
 Unit boundaries
 ===============
 
-This page fixes the module ports between the units of the engine and the rules each side keeps. Types, widths and encodings are in the package ``dpq_pkg``. Every unit has ``clk`` and a synchronous active-low ``rst_n`` first.
+This page fixes the module ports between the units of the engine and the rules each side keeps. Types, widths and encodings are in the package ``dpq_pkg``. Every unit has ``clk`` and a synchronous active-low ``rst_n`` first. No port between units completes a transfer while ``rst_n`` is low. Every command, request and record port (the DMA engines' command ports and ``rec``, the completion unit's ``cpl`` and the key store's ports among them) holds ``ready`` low in reset, and the sequencer holds the ``valid`` of its unit commands, streams and requests low. The command ``ready`` of the sampler and the codec and the scheduler's ``fetch_data.ready`` are registers, low from the first clock edge of the reset.
 
 Common interfaces
 -----------------
@@ -13,7 +13,7 @@ Common interfaces
   A byte stream of 64-bit beats. Bytes are packed from bit 0. Every beat carries eight bytes except the last beat of a message, which has ``last`` high and carries ``nbytes`` (1 to 8) bytes. Every buffer the engine moves is a multiple of 16 bytes, so only hash inputs built from seed registers end in a short beat. ``valid`` never falls without a handshake, and ``data``, ``nbytes`` and ``last`` hold while ``valid`` waits. The one exception is an abort: when a context's ``dma_abort`` rises, the read engine's stream of that context drops ``valid`` at once, and the sequencer does the same on its streams to the write engine. ``ctx_abort`` stays high until the engine reports the context idle, so no late read data reaches the next job.
 
 ``dpq_dmacmd_if``
-  A request to move ``len`` bytes (a multiple of 16, at most 4,096 per request) at ``addr`` (16-byte aligned) on behalf of queue ``queue``. The engine splits it into AXI bursts.
+  A request to move ``len`` bytes (a multiple of 16, at most 4,096 per request) at ``addr`` (16-byte aligned) on behalf of queue ``queue``. The engine splits it into AXI bursts. A context's command port is not ready while its ``ctx_abort`` is high, and the abort drops the commands it holds.
 
 Scratchpad ports
 ----------------
@@ -41,29 +41,47 @@ Units
   Ports: ``cmd``, ``in_bytes`` (``dpq_stream_if.snk``), ``out_bytes`` (``dpq_stream_if.src``), ``spad`` (``dpq_spad_if.client``), ``spad_wr_idle`` (input). ``COD_DECODE`` takes ``32 * d`` bytes, applies ByteDecode with ``d`` and, with ``compress`` set, Decompress, and writes ``slot_a``. With ``check`` set and ``d`` 12 it sets ``done_flag`` when any raw value is 3329 or more. ``COD_ENCODE`` reads ``slot_a``, applies Compress when ``compress`` is set and ByteEncode, and sends ``32 * d`` bytes. ``COD_COMPARE`` compresses ``slot_a`` with ``d`` and sets ``done_flag`` when any value differs from ``slot_b``, which holds compressed values. ``COD_DECOMPRESS`` writes ``Decompress(slot_a)`` into ``slot_b``. ``ntt`` selects NTT-domain order for ``slot_a`` in decode and encode. All of it is timed independently of the data. ``compress`` is ignored for d = 12, and ``ntt`` applies to ``slot_a`` in decode and encode only. Every input beat carries eight bytes and input ``last`` is ignored. Encode marks the final beat of each polynomial with ``last``, so a stream that continues after a polynomial (t-hat followed by rho) must not pass that ``last`` on. A command cut off by an abort reports ``done_flag`` high when it was a compare or a checked decode, so an aborted check never passes, and it drains its outstanding reads before ``done``.
 
 ``dpq_keystore``
-  Ports: ``binding`` (``dpq_bind_if.store``), ``check`` and ``job`` (``dpq_key_if.store``). ``KEY_CHECK`` returns the slot's status for the requesting queue and its bind generation. ``KEY_READ`` returns the 512-bit ``d||z`` after the same check, made in the cycle the RAM is read. ``KEY_COMMIT`` writes ``req_data`` only when the slot's owner is still ``req_queue``, its generation is still ``req_gen`` and no bind or unbind has been carried out since the last ``KEY_CHECK`` of the slot by its owner, and returns ``KEY_DENIED`` otherwise. ``req_need_full`` adds the ``full`` check that gives ``KEY_EMPTY``.
+  Ports: ``binding`` (``dpq_bind_if.store``), ``check`` and ``job`` (``dpq_key_if.store``). ``KEY_CHECK`` returns the slot's status for the requesting queue and its bind generation. ``KEY_READ`` returns the 512-bit ``d||z`` after the same check, made in the cycle the RAM is read. ``KEY_COMMIT`` writes ``req_data`` only when the slot's owner is still ``req_queue``, its generation is still ``req_gen`` and no bind or unbind has been carried out since the last ``KEY_CHECK`` of the slot by its owner, and returns ``KEY_DENIED`` otherwise. ``req_need_full`` adds the ``full`` check that gives ``KEY_EMPTY``. The store carries out one access a cycle, taken in rotation from binds, the scheduler's checks (``check``) and the sequencer's reads and commits (``job``). ``req_ready`` and ``binding.ready`` mark the cycle of the access, and the response follows in the next cycle. No access is carried out until the reset scrub of the seed RAM has finished (``binding.init_done``).
 
 ``dpq_regs``
   Ports: the flat AXI4-Lite subordinate ``s_axil_*``, ``qcfg`` (``dpq_qcfg_if.regs``), ``binding`` (``dpq_bind_if.regs``), ``irq``.
 
 ``dpq_sched``
-  Ports: ``qcfg`` (``dpq_qcfg_if.sched``), ``fetch_cmd`` (``dpq_dmacmd_if.req``), ``fetch_data`` (``dpq_stream_if.snk``), ``fetch_err``, ``key`` (``dpq_key_if.client``), ``job`` (``dpq_job_if.sched``), ``cpl`` (``dpq_cpl_if.sched``).
+  Ports: ``qcfg`` (``dpq_qcfg_if.sched``), ``fetch_cmd`` (``dpq_dmacmd_if.req``), ``fetch_data`` (``dpq_stream_if.snk``), ``fetch_err``, ``key`` (``dpq_key_if.client``), ``job`` (``dpq_job_if.sched``), ``cpl`` (``dpq_cpl_if.sched``). The scheduler holds the descriptor fetch and its checks (``dpq_sched_fetch``, up to four queues' fetches outstanding, one per queue), the grant order (``dpq_sched_order``, a registered tree of the keys and the rotation of the first-job passes), the balances (``dpq_sched_deficit``, a pipeline for charges, corrections and refills) and a RAM of the held head descriptors, one per queue. ``dpq_sched`` itself keeps the queue state, the dispatch sequence, the key check and the record sources.
 
 ``dpq_dma_rd``
   Ports: ``fetch_cmd``, ``ctx0_cmd``, ``ctx1_cmd`` (``dpq_dmacmd_if.eng``), ``fetch_data``, ``ctx0_data``, ``ctx1_data`` (``dpq_stream_if.src``), ``fetch_err``, ``ctx_err[1:0]`` (high with a beat whose response was not OKAY), ``ctx_abort[1:0]`` (input), ``ctx_idle[1:0]`` (no request or response of the context left), and the AXI4 AR and R channels. Data of each requester comes out in request order.
 
 ``dpq_dma_wr``
-  Ports: ``ctx0_cmd``, ``ctx1_cmd`` (``dpq_dmacmd_if.eng``), ``ctx0_data``, ``ctx1_data`` (``dpq_stream_if.snk``), ``ctx_abort[1:0]``, ``ctx_idle[1:0]`` (nothing of the context stored or waiting for B), ``ctx_err[1:0]`` (pulse on a B error of the context), ``rec`` (``dpq_rec_if.eng``), and the AXI4 AW, W and B channels.
+  Ports: ``ctx0_cmd``, ``ctx1_cmd`` (``dpq_dmacmd_if.eng``), ``ctx0_data``, ``ctx1_data`` (``dpq_stream_if.snk``), ``ctx_abort[1:0]``, ``ctx_idle[1:0]`` (nothing of the context stored or waiting for B), ``ctx_err[1:0]`` (pulse on a B error of the context), ``rec`` (``dpq_rec_if.eng``), and the AXI4 AW, W and B channels. Each record taken on ``rec`` is written as one 16-byte burst with ID 3, and ``rec.rsp_valid`` pulses once for each record's write response, in the order the records were taken, with ``rsp_err`` high for a response other than OKAY.
 
 ``dpq_cpl``
-  Ports: ``qcfg`` (``dpq_qcfg_if.cpl``), ``cpl`` (``dpq_cpl_if.cpl``), ``rec`` (``dpq_rec_if.cpl``).
+  Ports: ``qcfg`` (``dpq_qcfg_if.cpl``), ``cpl`` (``dpq_cpl_if.cpl``), ``rec`` (``dpq_rec_if.cpl``). It returns each queue's completion index (``cpl_index``), a ``done_pulse`` for each OKAY, and ``pending[q]``, high while a record of queue q is held or written and not yet answered.
 
 ``dpq_seq``
-  Ports: ``job`` (``dpq_job_if.seq``), ``kec_cmd``, ``smp_cmd``, ``poly_cmd``, ``cod_cmd`` (``dpq_cmd_if.seq``), ``kec_absorb`` (src), ``kec_squeeze`` (snk), ``kec_stop`` (output), ``smp_bytes`` (src), ``smp_stop`` (input), ``cod_in`` (src), ``cod_out`` (snk), ``rd0_cmd``, ``rd1_cmd``, ``wr0_cmd``, ``wr1_cmd`` (``dpq_dmacmd_if.req``), ``rd0_data``, ``rd1_data`` (snk), ``rd_err[1:0]``, ``wr0_data``, ``wr1_data`` (src), ``dma_abort[1:0]``, ``rd_idle[1:0]``, ``wr_idle[1:0]``, ``wr_err[1:0]``, ``key`` (``dpq_key_if.client``), ``scrub_req[1:0]``, ``scrub_busy[1:0]``, and the DRBG sink ``drbg_valid``, ``drbg_data``, ``drbg_ready``. The sequencer holds a context (``dpq_seq_ctx``), seed registers (``dpq_seed``) and a stream router (``dpq_seq_route``) for each of the two job contexts, and the issue logic that they share (``dpq_seq_issue``): unit arbitration, the unit command ports, the key-store port, the end of job and the multiplexers of the shared streams. ``dpq_seq`` itself holds only these instances and the wiring between them and its ports.
+  Ports: ``job`` (``dpq_job_if.seq``), ``kec_cmd``, ``smp_cmd``, ``poly_cmd``, ``cod_cmd`` (``dpq_cmd_if.seq``), ``kec_absorb`` (src), ``kec_squeeze`` (snk), ``kec_stop`` (output), ``smp_bytes`` (src), ``smp_stop`` (input), ``cod_in`` (src), ``cod_out`` (snk), ``rd0_cmd``, ``rd1_cmd``, ``wr0_cmd``, ``wr1_cmd`` (``dpq_dmacmd_if.req``), ``rd0_data``, ``rd1_data`` (snk), ``rd_err[1:0]``, ``wr0_data``, ``wr1_data`` (src), ``dma_abort[1:0]``, ``rd_idle[1:0]``, ``wr_idle[1:0]``, ``wr_err[1:0]``, ``key`` (``dpq_key_if.client``), ``scrub_req[1:0]``, ``scrub_busy[1:0]``, and the DRBG sink ``drbg_valid``, ``drbg_data``, ``drbg_ready``. The sequencer holds a context (``dpq_seq_ctx``), seed registers (``dpq_seed``) and a stream router (``dpq_seq_route``) for each of the two job contexts, and the issue logic that they share (``dpq_seq_issue``): unit arbitration, the unit command ports, the key-store port, the end of job and the multiplexers of the shared streams. The context decodes its current microcode instruction (from ``dpq_ucode_pkg``) with ``dpq_seq_decode``. ``dpq_seq`` itself holds only these instances and the wiring between them and its ports.
+
+Submodules
+----------
+
+The units above are built from these modules, besides those of the scheduler and the sequencer named with them.
+
+====================================== ======================================================= ==========================================================
+Module                                 Used in                                                 Holds
+====================================== ======================================================= ==========================================================
+``dpq_keccak_round``                   ``dpq_keccak``                                          one round of Keccak-f[1600]
+``dpq_butterfly``, ``dpq_modmul``      ``dpq_poly``                                            one butterfly and its multiplier modulo 3329
+``dpq_codec_lane``                     ``dpq_codec``                                           Compress, Decompress and the modulus check of one lane
+``dpq_codec_rspq``                     ``dpq_codec``                                           the queue of scratchpad read responses
+``dpq_spad_client``, ``dpq_spad_fifo`` ``dpq_spad``                                            a stream port and its bank queues
+``dpq_spad_bank``                      ``dpq_spad``                                            one bank of one partition, with its scrub
+``dpq_dma_rd_fifo``                    DMA engines, ``dpq_cpl``                                a small FIFO with flush
+``dpq_ram_1r1w``, ``dpq_ram_1rw``      DMA read engine, key store, scheduler, scratchpad banks the RAM wrappers, a macro above 4,096 bits and flops below
+====================================== ======================================================= ==========================================================
 
 Job hand-off
 ------------
 
-The scheduler offers a job to a context whose ``ctx_free`` bit is high by a one-cycle ``valid`` with ``ctx`` and ``job``. The context's ``ctx_free`` falls in the next cycle. When every data write of the job has its B response, the sequencer pulses ``end_valid`` with the context and the status. It then scrubs the partition and seed registers and raises ``ctx_free`` again. ``abort[c]`` (a pulse) makes context ``c`` abort its job, which still ends with ``end_valid`` and ``ST_ABORTED`` (or ``ST_BUS_ERROR`` for its own bus error). ``init_done`` rises once the reset scrub of both partitions has finished.
+The scheduler offers a job to a context whose ``ctx_free`` bit is high by a one-cycle ``valid`` with ``ctx`` and ``job``, and it takes context 0 when both are free. The context's ``ctx_free`` falls in the next cycle. When every data write of the job has its B response, the sequencer pulses ``end_valid`` with the context and the status. Ends are reported one a cycle, and two contexts that end together take turns. The context then scrubs its partition and seed registers and raises ``ctx_free`` again. ``abort[c]`` (a pulse) makes context ``c`` abort its job, which still ends with ``end_valid`` and ``ST_ABORTED``. A job that an error (a bus error, a failed check or a failed key read) aborted in an earlier cycle keeps that error's status, and the scheduler sends no abort in the cycle of a job's end. ``init_done`` rises once the reset scrub of both partitions has finished.
 
 The completion unit takes records from the scheduler in any order and writes each queue's records in ring order. It writes a queue's next record only after the previous one's OKAY response. ``drop[q]`` discards the queue's records that are not yet written, and ``halt_valid`` reports a completion write that failed, with the index of the record that has none.
