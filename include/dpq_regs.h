@@ -30,6 +30,10 @@
 #define DPQ_IRQ_DONE                 (1u << 0)
 #define DPQ_IRQ_ERROR                (1u << 1)
 #define DPQ_INDEX_MASK               0x1FFFu
+#define DPQ_RING_LOG2_MIN            1u
+#define DPQ_RING_LOG2_MAX            12u
+#define DPQ_DESC_BASE_ALIGN          64u
+#define DPQ_CPL_BASE_ALIGN           16u
 
 /* privileged page */
 #define DPQ_PRIV_PAGE                0x20000u
@@ -42,17 +46,24 @@
 #define DPQ_P_SLOT_INFO(s)           (0x400u + 4u * (unsigned)(s))
 
 #define DPQ_ENGINE_INIT_DONE         (1u << 0)
+#define DPQ_SLOT_CMD_SLOT_MASK       0x7Fu
 #define DPQ_SLOT_CMD_QUEUE_SHIFT     8
+#define DPQ_SLOT_CMD_QUEUE_MASK      0x1Fu
 #define DPQ_SLOT_CMD_BIND            (1u << 16)
 #define DPQ_SLOT_CMD_BUSY            (1u << 31)
 #define DPQ_SLOT_INFO_OWNER_MASK     0x1Fu
 #define DPQ_SLOT_INFO_BOUND          (1u << 8)
 #define DPQ_SLOT_INFO_FULL           (1u << 9)
 #define DPQ_SLOT_INFO_GEN_SHIFT      16
+#define DPQ_SLOT_INFO_GEN_MASK       0xFFFFu
 #define DPQ_PARAMS_QUEUES_MASK       0x3Fu
 #define DPQ_PARAMS_SLOTS_SHIFT       8
+#define DPQ_PARAMS_SLOTS_MASK        0xFFu
 #define DPQ_PARAMS_WIDE_BUS          (1u << 16)
 #define DPQ_QUANTUM_RESET            512u
+#define DPQ_QUANTUM_MAX              0xFFFFu
+#define DPQ_WEIGHT_MIN               1u
+#define DPQ_WEIGHT_MAX               8u
 #define DPQ_AXIL_PROT_PRIV           0x1u
 
 /* descriptor, 64 bytes */
@@ -71,6 +82,7 @@
 #define DPQ_DESC_SLOT_SHIFT          8
 #define DPQ_DESC_SLOT_MASK           0x7Fu
 #define DPQ_DESC_CTRL_RSVD_MASK      0xFFFF8000u
+#define DPQ_BUF_ALIGN                16u
 
 #define DPQ_OP_KEYGEN                1u
 #define DPQ_OP_ENCAPS                2u
