@@ -34,11 +34,12 @@ PER_CLASS = 15
 # unit test and RTL files of each unit
 CONTROL = {
     "regs": ["dpq_regs"],
-    "sched": ["dpq_sched", "dpq_sched_deficit", "dpq_sched_fetch"],
+    "sched": ["dpq_sched", "dpq_sched_deficit", "dpq_sched_fetch", "dpq_sched_order"],
     "cpl": ["dpq_cpl"],
     "dma": ["dpq_dma_rd", "dpq_dma_rd_fifo", "dpq_dma_wr"],
     "keystore": ["dpq_keystore"],
-    "seq": ["dpq_seq", "dpq_seq_ctx", "dpq_seq_decode", "dpq_seq_route", "dpq_seed"],
+    "seq": ["dpq_seq", "dpq_seq_ctx", "dpq_seq_decode", "dpq_seq_route", "dpq_seq_issue",
+            "dpq_seed"],
 }
 DATAPATH = {
     "keccak": ["dpq_keccak", "dpq_keccak_round"],
@@ -46,6 +47,7 @@ DATAPATH = {
     "poly": ["dpq_poly", "dpq_butterfly", "dpq_modmul"],
     "codec": ["dpq_codec", "dpq_codec_lane", "dpq_codec_rspq"],
     "spad": ["dpq_spad", "dpq_spad_bank", "dpq_spad_client", "dpq_spad_fifo"],
+    "ram": ["dpq_ram_1r1w", "dpq_ram_1rw"],
 }
 
 # fault operators, as (name, token, replacement); a replacement of "" drops the token
