@@ -24,7 +24,7 @@ First review
      - A round-robin pointer that moved every cycle let one queue start two jobs before a newly active queue.
      - high
      - The grant pointer moves only while a context is free, starts one job and moves past it.
-     - ``unit.sched`` (start bound with equal weights), ``make formal`` (``sched_start``)
+     - ``unit.sched`` (``start_bound``, equal weights), ``make formal`` (``sched_start``)
    * - 3
      - A slot rebound during a KeyGen to it received the old owner's seed, and a Decaps could read a slot rebound after its ownership check.
      - high
@@ -34,17 +34,17 @@ First review
      - Two KeyGen jobs to one slot could commit out of ring order, and a Decaps behind a KeyGen to its slot could read the old seed.
      - medium
      - A job naming a slot is not dispatched while an older in-flight job of its queue names the same slot.
-     - ``unit.sched`` (same-slot hold), ``top.keygen_slot`` (KeyGen-1024 and KeyGen-512 to one slot, then Decaps-512 from it, in one ring)
+     - ``unit.sched`` (``slot_hold``), ``top.keygen_slot`` (KeyGen-1024 and KeyGen-512 to one slot, then Decaps-512 from it, in one ring)
    * - 5
      - A completion-write error halted a queue while its younger job waited forever to write its record.
      - high
      - A halt aborts the queue's jobs and drops its records, and a job that ends early parks its record and frees its context.
-     - ``unit.cpl`` (halt and drop), ``unit.sched`` (completion halt), ``top.halt_record``
+     - ``unit.cpl`` (halt and drop), ``unit.sched`` (``cpl_halt``), ``top.halt_record``
    * - 6
      - A queue that went idle and came back was given fresh credit each time and took far more than its share.
      - medium
      - Becoming backlogged never raises a deficit, and refills cap idle queues at zero. The first-job pass of row 15 later reopened the case for a queue that posts one job each time it is idle, because every such job is a first job. The start bound of the requirement takes precedence, and the paced queue's share is listed as a known issue.
-     - ``unit.fairness`` (paced weight-1 queue: 15.4% of the cycles against 0.83%, a known issue)
+     - ``unit.fairness`` (paced weight-1 queue: 17.3% of the cycles against 0.83%, a known issue)
    * - 7
      - A job waiting on a stalled DRBG could not be aborted.
      - medium
@@ -64,12 +64,12 @@ First review
      - Uncharged jobs ahead of credit broke weighted fairness, and a weight-1 queue has only about 14 jobs in a window.
      - high
      - Charge at dispatch with correction at the end and an exact measurement in the specification. A weight that misses is listed as a known miss.
-     - ``unit.fairness`` (weights 1 to 3 miss 5%, a known issue)
+     - ``unit.fairness`` (weights 1 and 2 miss 5%, a known issue)
    * - 11
      - Budget and timing slips: five additions for Encaps, a one-stage Compress, a 13-bit Karatsuba product, a multiplier fed straight from RAM.
      - medium
      - Budgets corrected, Compress in two stages, middle-product sums reduced first, RAM outputs registered before the multiplier.
-     - ``make synth`` (met by the synthesis estimate of the layout), ``make pnr`` (13 of 14 units routed clean, met at both corners and proved equal to their RTL; the scratchpad's layout has router violations, a known issue)
+     - ``make synth`` (met by the synthesis estimate of the layout), ``make pnr`` (every unit routed with no router violation, met at both corners and proved equal to its RTL, as listed in Implementation, section "Results")
 
 Second review
 -------------
@@ -87,7 +87,7 @@ Second review
      - When the only backlogged queues were held back (two jobs in flight, or a slot hold), every cycle counted as a refill, so a held queue built up a huge credit, overflowed its deficit, and then took a job on every pass.
      - high
      - A refill happens only while a context is free, no queue is eligible and some backlogged queue that is not held back is in debt, and no refill raises a deficit above weight times QUANTUM.
-     - ``unit.sched`` with the deficit checker's assertion that no deficit exceeds weight times QUANTUM (``two_limit`` holds the only busy queue back for thousands of cycles)
+     - ``unit.sched`` with the deficit checker's ``a_below_cap``, which bounds every balance by weight times QUANTUM (``two_limit`` holds the only busy queue back for thousands of cycles)
    * - 13
      - Two records of one queue could be in flight at once. When the older write failed and the younger succeeded, a restart at the older index ran the younger descriptor twice, and a repeated KeyGen to a slot replaced a published key.
      - high
@@ -132,7 +132,7 @@ The scheduling rules were reviewed again when the grant order by balance per uni
      - Pass holders came before all other queues, so three weight-1 tenants that each post one job after every record took every free context and a backlogged weight-8 queue was never granted. One such tenant among 15 backlogged queues held a context about 70% of the time.
      - high
      - While a pass holder waits, grants go in rotation over the waiting pass holders and the eligible queues out of debt, so each other queue gets at most one turn before it, and refills go on, so a backlogged queue in debt regains its turn. A pass only for queues without debt, as proposed, was not taken, because the start bound holds whatever the queue's debt. A tenant that posts one job each time it is idle still gets far more than its share (a known issue).
-     - ``unit.fairness`` (paced weight-1 queue: 17.3% of the cycles against 0.83%), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
+     - ``unit.fairness`` (paced weight-1 queue: 17.3% of the cycles against 0.83%, a known issue), ``unit.sched`` (start bound, ``cancel_pass``), ``make formal`` (``sched_start``)
    * - 19
      - Refused descriptors seemed not to count toward the hold of two descriptors in flight, so records could pile up behind one long job beyond the two entries of the completion unit.
      - high
