@@ -1,10 +1,44 @@
 Verification
 ============
 
+The design is checked against one transaction-level model (``dv/model``), written in Python from FIPS 203 and the specification. The top-level tests take their expected values from the model. The unit testbenches take them from the model, from an independent implementation (hashlib for SHA-3 and SHAKE in ``unit.keccak`` and ``unit.sampler``, a NumPy schoolbook negacyclic convolution for ring products in ``unit.poly``), or from a reference written in the testbench from the specification. The model's own ML-KEM results are checked against the ``openssl`` command. ``make ci`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``, ``make formal`` and ``make mutants`` in that order.
+
+Every figure in this document names the make target that measured it. Unless a section says otherwise, the figures come from runs made before the last change to the RTL. That change holds the ready outputs of the DMA engines' command ports, of the write engine's record port and of the completion unit's input low during reset, and writes the lookup of the scheduler's charge table as a ``case`` with the same mapping. The formatting of every SystemVerilog file that followed it changed only white space.
+
+Tests
+-----
+
+``make test`` runs the tests below with seed 1 through ``dv/run_tests.py`` and ends with a line ``N passed, N failed``. A simulation passes when it exits 0 within 1,200 s, prints PASS and prints no line that begins with FAIL. A test listed under "Failing tests" in the known-issues list is run and reported without failing the target, and such a test that passes fails it, so that the list is kept current.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Testbench
+     - Number
+   * - ``model.pytest``, the model's own tests
+     - ``dv/model/test_*.py``, run by pytest
+     - 1 (139 cases)
+   * - ``unit.<unit>``, with cases written by the unit's ``gen.py`` where it has one
+     - ``dv/unit/<unit>/``, file list ``sim.f``
+     - 13 (codec, cpl, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, seq, spad)
+   * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
+     - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
+     - 57, of which 10 are seeds of the constrained-random test and 9 others run builds at the ends of the parameter ranges
+
+The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
+
+Lint
+----
+
+``make lint`` runs three checks. Verilator (``--lint-only -Wall``) and slang each elaborate ``dpq_top`` at six builds: the default and each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Every Verilator waiver is in ``rtl/lint_waivers.vlt`` with its reason. Every SystemVerilog file under ``rtl/`` and ``dv/`` (``*.sv`` and ``*.svh``) is formatted with Verible, and the third check names and fails every such file that ``verible-verilog-format --verify`` would change.
+
+``make elab`` reads the whole design into synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net.
+
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the RTL. It builds every unit testbench (``dv/unit/*/``) and the top-level testbench in Verilator with line coverage and the checkers' cover properties, runs each test on the cases that ``make test`` generates (seed 1), and merges the counts of the tests that pass. The result is printed and written to ``build/coverage/summary.txt``, per RTL file, per unit and in total, with annotated sources in ``build/coverage/annotated/``. The script is ``dv/coverage.py``.
+``make coverage`` measures the line and branch coverage of the RTL. It builds every unit testbench (``dv/unit/*/``) and the top-level testbench, once for each build that its tests name, in Verilator with line coverage and the checkers' cover properties, runs each test on the cases that ``make test`` generates (seed 1), and merges the counts of the tests that pass. The result is printed and written to ``build/coverage/summary.txt``, per RTL file, per unit and in total, with annotated sources in ``build/coverage/annotated/``. The script is ``dv/coverage.py``.
 
 Only the RTL under ``rtl/`` is counted. The bound checkers (``*_chk.sv``), the macro models and the testbenches are not. The counts are those of Verilator's coverage points, merged over every testbench and instance, so a point is reached when any test reaches it in any instance.
 
@@ -117,9 +151,9 @@ Points that no test can reach are listed in ``dv/coverage_exclusions.txt``, each
 Formal proofs
 -------------
 
-``make formal`` runs the proofs in ``dv/formal/`` with SymbiYosys, one ``.sby`` file per proof, at ``NUM_QUEUES`` = 4 and ``NUM_KEY_SLOTS`` = 16. The script ``dv/formal/run.sh`` fails the target unless every proof ends with PASS, so a proof that errs, runs out of time or stays undecided fails too. A proof that is listed under "Failing proofs" in the known-issues list is run and reported without failing the target.
+``make formal`` runs the proofs in ``dv/formal/`` with SymbiYosys, one ``.sby`` file per proof, at ``NUM_QUEUES`` = 4 and ``NUM_KEY_SLOTS`` = 16. The script ``dv/formal/run.sh`` fails the target unless every proof ends with PASS within ``FORMAL_TIMEOUT`` (1,800 s unless given), so a proof that errs, runs out of time or stays undecided fails too. A proof that is listed under "Failing proofs" in the known-issues list is run and reported without failing the target.
 
-Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. The key store, completion unit, scheduler and scratchpad unit tests were run with these checkers added to their file lists (seed 1), and they pass. The isolation checkers of the sequencer, the write engine and the register file are in the file lists of their unit tests (``unit.seq``, ``unit.dma`` and ``unit.cpl``, ``unit.regs``) and of the top-level testbench, so ``make test`` and ``make coverage`` run them. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
+Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. The checkers ``dpq_keystore_iso_chk``, ``dpq_cpl_order_chk``, ``dpq_sched_start_chk`` and ``dpq_spad_iso_chk`` are in no simulation file list, so no make target runs them in simulation. After the last RTL change, ``unit.keystore``, ``unit.cpl``, ``unit.sched`` and ``unit.spad`` were run with them added to their file lists (seed 1), and passed. The isolation checkers of the sequencer, the write engine and the register file are in the file lists of their unit tests (``unit.seq``, ``unit.dma`` and ``unit.cpl``, ``unit.regs``) and of the top-level testbench, so ``make test`` and ``make coverage`` run them. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
 
 .. list-table::
    :header-rows: 1
@@ -179,9 +213,9 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-With every proof above, ``make formal`` was run on this machine with ``FORMAL_JOBS=2`` (two proofs at a time) and took 18 minutes, with every proof passing. The key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. The target was not run four at a time after these proofs were added. Before them it took 12 minutes that way, and the two scratchpad proofs, which run side by side, still bound the total. A later run with ``FORMAL_JOBS=3``, beside the coverage and mutant runs of the design as it stands, passed every proof, the longest (``dma_wr_iso``) in 801 s.
+The results in the table are those of the last run of ``make formal``, made with ``FORMAL_JOBS=3`` beside the coverage and mutant runs, in which every proof passed and the longest (``dma_wr_iso``) took 801 s. An earlier run with ``FORMAL_JOBS=2`` took 18 minutes. In it the key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. After the last RTL change, ``cpl_order``, ``regs_iso``, ``sched_start`` and ``dma_wr_iso`` were run again one at a time, with the ``.sby`` files that ``make formal`` runs, and passed. The inputs of the other five proofs have changed since only in white space, and they were not run again.
 
-The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
+The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive.
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
@@ -219,7 +253,7 @@ A mutant is a deliberate one-line fault in the RTL, applied only to a copy of th
 
 ``make mutants`` copies the tracked tree into ``build/mutants/<id>/`` for each row, applies the change after checking that the old text is on the line, checks that the copy builds (slang on the test's file list) and runs the row's test there. A test that fails, by a check, an assertion or the watchdog, kills the mutant. A build error, a time-out, a line that is gone or a test that fails on the unmutated tree counts as a mutant that could not run. A mutant that survives its test is accepted only with a passing eqy proof named in the table, which compares the original unit with the mutated one, or with a waiver and its reason (two at most). Anything else fails the target. ``make mutants UNITS="keccak poly"`` runs the rows of some units. The results are written to ``build/mutants/results.txt``.
 
-The results below were measured by ``make mutants`` on all 30 rows, which took 396 s on eight cores.
+The results below were measured by ``make mutants`` on all 30 rows, which took 396 s on eight cores. That run was made on an early version of the RTL, before the sequencer's issue logic was split out of ``dpq_seq`` and before later changes to the scheduler, the sampler and the scratchpad, and the whole target has not been run since. After the last RTL change, the rows whose lines have moved or changed file since that run (m02, m07, m11, m27, m30 and m31) and m13, whose file that change touched, were run alone by ``dv/mutants/run.py --ids``, the script of ``make mutants``, and each was killed by its test.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +275,7 @@ The two waivers are given in the table. Row m15 changes the reset value of ``s_a
 
 Three survivors of the first run got new test cases. The polynomial unit test now checks that a partition's lock stays high from the cycle after a locking command is taken until its ``done``, runs an NTT and an add cut off in the cycle after acceptance (m16), and runs NTTs, adds and subtracts back to back against the sum of their cycle budgets plus one pipeline fill (m20). The sampler test offers a second command from the cycle after the first is taken and checks both results (m22). One row (m28) left the table because its fault, a constant index past the end of an array, does not build, and a later draw added m31.
 
-No row fell on the completion unit or the key store. CI runs ``make mutants UNITS="regs sched dma keccak sampler poly codec spad"``, every unit with rows except the sequencer, which took 116 s. The sequencer's rows are left out of CI because ``make mutants UNITS=seq`` took 381 s, most of it the eqy proof of m03.
+No row fell on the completion unit or the key store. ``make ci`` runs every row. In runs of that time, the rows of every unit but the sequencer took 116 s (``make mutants UNITS="regs sched dma keccak sampler poly codec spad"``) and the sequencer's rows 381 s (``make mutants UNITS=seq``), most of it the eqy proof of m03.
 
 Constrained-random test
 -----------------------
@@ -251,7 +285,7 @@ The random top-level test (``random_N`` in ``dv/tests/top_tests.txt``, seed N) r
 Stimulus
 ~~~~~~~~
 
-Every queue of the build gets a ring of 2, 4, 8, 32 or 4096 entries and a random weight, ``P_QUANTUM`` is drawn once, and the queues post about 56 jobs in all (at least two each) in three phases. About half of the queues own a key slot. Each job is a KeyGen, Encaps or Decaps at a random parameter set, with the key in memory or in the queue's own key slot, and one in five carries ``FENCE``. Small rings get more jobs than they hold, so they wrap, and a descriptor is written into a ring entry only after the entry's previous record. Doorbells come at random times, weights are changed during the run, and a phase ends when every queue has its records. Some jobs form a chain in one queue (a KeyGen to the slot, a fenced Encaps of the ek it wrote and a fenced Decaps from the slot of that ciphertext), so that a valid decapsulation from a slot is checked. Memory timing (read and write latency from 1 to about 700 cycles and the ready and valid odds of every AXI channel), response interleaving and DRBG stalls are drawn again for each phase.
+Every queue of the build gets a ring of 2, 4, 8, 32 or 4096 entries and a random weight, ``P_QUANTUM`` is drawn once, and the queues share 56 jobs over three phases, rounded down to a whole number per queue with at least two each (three each at the default build). About half of the queues own a key slot. Each job is a KeyGen, Encaps or Decaps at a random parameter set, with the key in memory or in the queue's own key slot, and one in five carries ``FENCE``. Small rings get more jobs than they hold, so they wrap, and a descriptor is written into a ring entry only after the entry's previous record. Doorbells come at random times, weights are changed during the run, and a phase ends when every queue has its records. Some jobs form a chain in one queue (a KeyGen to the slot, a fenced Encaps of the ek it wrote and a fenced Decaps from the slot of that ciphertext), so that a valid decapsulation from a slot is checked. A chain counts as one of its queue's jobs. Memory timing (read and write latency from 1 to about 700 cycles and the ready and valid odds of every AXI channel), response interleaving and DRBG stalls are drawn again for each phase.
 
 Faults are drawn per job and per phase:
 
@@ -329,16 +363,12 @@ Seeds and run time
      - 1 to 4, 23
      - 34 s to 48 s on one core
      - ``make test`` (``top.random_1`` and the others)
-   * - the ten seeds of ``make test``, two at a time
-     - 10
-     - 3 min 3 s
-     - ``python3 dv/run_tests.py --only top.random_ --jobs 2``
    * - the regression, two at a time
      - 42
      - 13 min 9 s
      - ``make regress REGRESS_JOBS=2``
 
-Every seed passed in these runs, so the random test has found no fault in the design.
+Every seed passed in these runs, which were made when the test was added, before several later changes to the RTL. None of them has been repeated since.
 
 Performance runs
 ----------------
