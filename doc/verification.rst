@@ -59,7 +59,7 @@ The target requires 90% of the lines and 90% of the branches in total. It also f
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` and count every unit testbench and every top-level test except ``unit.fairness``, which is in the known-issues list and whose counts are left out.
+The figures below were measured by ``make coverage`` and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
 
 .. list-table::
    :header-rows: 1
