@@ -11,6 +11,7 @@ rtl/dpq_dma_rd_fifo_chk.sv
 rtl/dpq_dma_wr_chk.sv
 dv/formal/dpq_dma_wr_iso_chk.sv
 rtl/dpq_cpl_chk.sv
+dv/formal/dpq_cpl_order_chk.sv
 dv/unit/dma/tb_dma_pkg.sv
 dv/unit/dma/tb_dma_mem.sv
 dv/unit/cpl/tb_cpl_bench.sv

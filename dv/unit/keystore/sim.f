@@ -5,4 +5,5 @@ rtl/macros/fakeram7_64x256.sv
 rtl/dpq_ram_1rw.sv
 rtl/dpq_keystore.sv
 rtl/dpq_keystore_chk.sv
+dv/formal/dpq_keystore_iso_chk.sv
 dv/unit/keystore/tb_keystore.sv

@@ -8,4 +8,5 @@ rtl/dpq_spad_bank.sv
 rtl/dpq_spad_client.sv
 rtl/dpq_spad.sv
 rtl/dpq_spad_chk.sv
+dv/formal/dpq_spad_iso_chk.sv
 dv/unit/spad/tb_spad.sv
