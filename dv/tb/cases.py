@@ -1987,5 +1987,533 @@ def main():
     return 0
 
 
+# directed probes: a weight change under a running job, halts and disables meeting jobs of key
+# slots, a disable during a head fetch, key slots across a reset, and a bind generation that wraps
+# under a KeyGen
+
+
+def irq_mask():
+    return (1 << NUM_QUEUES) - 1
+
+
+def probe_encaps(s, memory, queue, index, number, size, ring, tag, delay=0, fence=False):
+    """An Encaps whose write response of K is held back by `delay` cycles, so that the job runs
+    long. A held read would stall the other context too, once its bursts fill the eight reads that
+    may be outstanding."""
+    job = encaps_job(s, memory, queue, index, number, size, keygen_pair(size, "fixed")[0], ring, tag)
+    if fence:
+        job.desc.fence = True
+        memory.write(ring.desc_address(index), job.desc.encode())
+        place_descriptor(s, ring, index, job.desc)
+    if delay:
+        s.cmd("delay", f"{job.desc.addr2:x}", f"{job.desc.addr2 + 0x10:x}", delay)
+    return job
+
+
+def test_weight_running(s, test):
+    """A queue's weight drops from 8 to 1 while its long job runs. The end of that job is charged
+    with the weight of its dispatch, so the queue's next job starts ahead of a weight-1 queue with a
+    larger debt. Charged with the new weight, the same job would leave it far behind that queue.
+
+    Queue 9 (weight 1) runs an Encaps held up about 22,000 cycles and queue 2 (weight 8) one held
+    up about 55,000 cycles. Their next jobs are posted while these run, so neither has a first-job
+    pass, and queue 2's is fenced. Queues 5 and 6 post one job each with a pass and take the two
+    contexts as they free up, which skips both queues in debt. When queue 6's short job ends, queues
+    2 and 9 are the only ones eligible: queue 2's balance is about -C * 105 (C its CYCLES, -6 million)
+    against about -25,000 * 840 (-21 million) for queue 9."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    heavy, light, first_filler, second_filler = 2, 9, 5, 6
+    queues = (heavy, light, first_filler, second_filler)
+    rings = {}
+    for queue in queues:
+        rings[queue] = ring_for(queue, 2)
+        setup_queue(s, queue, rings[queue])
+        s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    words = drbg_for(test, 24)
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    s.wr("p", 0, "P_WEIGHT", 8, arg=heavy, prot="priv")
+    s.rd("p", 0, "P_WEIGHT", 8, arg=heavy, prot="priv", mask=0xF)
+    jobs = [
+        probe_encaps(s, memory, light, 0, 0, 512, rings[light], 0x3E00, delay=22000),
+        probe_encaps(s, memory, light, 1, 1, 512, rings[light], 0x3E01),
+        probe_encaps(s, memory, heavy, 0, 2, 768, rings[heavy], 0x3E02, delay=55000),
+        probe_encaps(s, memory, heavy, 1, 3, 512, rings[heavy], 0x3E03, fence=True),
+        probe_encaps(s, memory, first_filler, 0, 4, 512, rings[first_filler], 0x3E04, delay=60000),
+        probe_encaps(s, memory, second_filler, 0, 5, 512, rings[second_filler], 0x3E05),
+    ]
+    record_lines(s, jobs, memory, keystore, rings)
+
+    s.note("long jobs of queues 9 and 2, then queue 2 drops to weight 1")
+    s.wr("q", light, "Q_DOORBELL", 1)
+    s.poll("q", light, "Q_HEAD", 1, 0x1FFF, 5000)
+    s.wr("q", heavy, "Q_DOORBELL", 1)
+    s.poll("q", heavy, "Q_HEAD", 1, 0x1FFF, 5000)
+    s.wr("p", 0, "P_WEIGHT", 1, arg=heavy, prot="priv")
+    s.rd("p", 0, "P_WEIGHT", 1, arg=heavy, prot="priv", mask=0xF)
+    for queue in (first_filler, second_filler):
+        s.wr("q", queue, "Q_DOORBELL", 1)
+    for queue in (heavy, light):
+        s.wr("q", queue, "Q_DOORBELL", 2)
+    s.cmd("wait", 2000)
+    for queue in queues:
+        s.rd("q", queue, "Q_HEAD", 1 if queue in (heavy, light) else 0)
+        s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.cmd("irq", f"{irq_mask():x}", 0)
+
+    s.note("queue 2's next job must start before queue 9's")
+    s.cmd("wait_records", heavy, 1, 200000)
+    s.cmd("wait_active", second_filler, 20000)
+    s.cmd("wait", 50)
+    s.cmd("mark")
+    s.cmd("wait_records", heavy, 2, 300000)
+    s.cmd("start_bound", heavy, 0, light)
+    for queue in queues:
+        s.cmd("wait_records", queue, 2 if queue in (heavy, light) else 1, 300000)
+    expect_outputs(s, jobs, memory, keystore, words)
+    s.cmd("check_jobs")
+    s.cmd("drbg_taken", len(words), len(words))
+    for queue in queues:
+        count = 2 if queue in (heavy, light) else 1
+        s.rd("q", queue, "Q_HEAD", count)
+        s.rd("q", queue, "Q_CPL_INDEX", count)
+        s.rd("q", queue, "Q_STATUS", engine.queue_status(True, False, False, False), mask=0xFFFFFFFF)
+        s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", f"{sum(1 << q for q in queues):x}")
+
+
+def halt_status(code, index):
+    return engine.queue_status(True, False, True, False, code, index)
+
+
+def test_halt_slot_jobs(s, test):
+    """A queue that owns two key slots halts on a failed record write, first while its KeyGen to
+    an empty slot waits for DRBG words, then while its Decaps from the filled slot waits for its
+    ciphertext. The halt aborts each, so the KeyGen commits nothing and takes no word, the slots
+    keep their owner, contents and generation, and after each restart the jobs run again. The
+    second halt comes from the record of a refused descriptor, whose write response is held back
+    so that the Decaps is dispatched behind it and is still reading when the halt comes."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue, first_slot, second_slot = 10, 12, 13
+    slots = (first_slot, second_slot)
+    ring = ring_for(queue, 3)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 3)
+    for slot in slots:
+        bind_slot(s, keystore, slot, queue)
+    words = drbg_for(test, 16)
+    first_seed, second_seed = engine.drbg_bytes(words[:8]), engine.drbg_bytes(words[8:])
+    first_ek, _ = mlkem.keygen_internal(mlkem.ML_KEM_512, first_seed[:32], first_seed[32:])
+    second_ek, _ = mlkem.keygen_internal(mlkem.ML_KEM_768, second_seed[:32], second_seed[32:])
+    # a Decaps with a misaligned ADDR0, refused
+    a0, a1, a2 = buffer_addresses(queue, 3, engine.PSET_PARAMS[Pset.ML_KEM_512])
+    refused = Job(queue, 3, Descriptor(Opcode.DECAPS, Pset.ML_KEM_512, tag=0x4A03, addr0=a0 + 4, addr1=a1,
+                                       addr2=a2), 3)
+    memory.write(ring.desc_address(3), refused.desc.encode())
+    place_descriptor(s, ring, 3, refused.desc)
+    declare_buffers(s, refused, regions=False)
+    jobs = [
+        keygen_job(s, memory, queue, 0, 0, 512, ring, 0x4A00, key_slot=first_slot),
+        decaps_job(s, memory, queue, 1, 1, 512, None, ciphertext(512, first_ek, "halt slot"), ring, 0x4A01,
+                   key_slot=first_slot),
+        keygen_job(s, memory, queue, 2, 2, 768, ring, 0x4A02, key_slot=second_slot),
+        refused,
+        decaps_job(s, memory, queue, 4, 4, 768, None, ciphertext(768, second_ek, "halt slot"), ring, 0x4A04,
+                   key_slot=second_slot),
+    ]
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = []
+    infos = []
+    for job, result in run_in_order(s, model, jobs, words):
+        assert result.status == (Status.DESC_INVALID if job is refused else Status.OK)
+        results.append((job, result))
+        infos.append({slot: keystore.info(slot) for slot in slots})
+    cpl = ring.cpl_base
+
+    s.note("KeyGen to the first slot")
+    s.cmd("drbg_load", 8, s.word_file("drbg_first", words[:8]))
+    s.wr("q", queue, "Q_DOORBELL", 1)
+    s.cmd("wait_records", queue, 1, 200000)
+    check_results(s, *results[0])
+    s.cmd("drbg_taken", 8, 8)
+    for slot in slots:
+        s.rd("p", 0, "P_SLOT_INFO", infos[0][slot], arg=slot, prot="priv")
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.wr("q", queue, "Q_IRQ_STATUS", 1)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", 0)
+
+    s.note("halt while a KeyGen to the second slot waits for DRBG words that never come")
+    s.cmd("fault", f"{cpl + 0x10:x}", f"{cpl + 0x20:x}", DECERR, 2)
+    s.wr("q", queue, "Q_DOORBELL", 3)
+    s.poll("q", queue, "Q_STATUS", halt_status(engine.Halt.CPL_BUS, 1), 0xFFFFFFFF, 300000)
+    s.rd("q", queue, "Q_HEAD", 3)
+    s.rd("q", queue, "Q_CPL_INDEX", 1)
+    s.rd("q", queue, "Q_IRQ_STATUS", 2, mask=0x3)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+    for slot in slots:
+        s.rd("p", 0, "P_SLOT_INFO", infos[1][slot], arg=slot, prot="priv")
+    # words offered now must stay untaken, since the aborted KeyGen no longer waits
+    s.cmd("drbg_load", 8, s.word_file("drbg_second", words[8:]))
+    s.cmd("wait", 3000)
+    s.cmd("drbg_taken", 0, 0)
+    s.rd("p", 0, "P_SLOT_INFO", infos[1][second_slot], arg=second_slot, prot="priv")
+    s.cmd("fault_clear")
+    s.wr("q", queue, "Q_RESTART", 1)
+    s.wr("q", queue, "Q_IRQ_STATUS", 2)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, False, False, False), mask=0x5)
+    s.cmd("wait_records", queue, 3, 300000)
+    for checked in results[1:3]:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 8, 8)
+    for slot in slots:
+        s.rd("p", 0, "P_SLOT_INFO", infos[2][slot], arg=slot, prot="priv")
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.wr("q", queue, "Q_IRQ_STATUS", 1)
+
+    s.note("halt while a Decaps from the second slot waits for its ciphertext")
+    held = jobs[4].desc.addr1
+    s.cmd("delay", f"{held:x}", f"{held + 0x10:x}", 40000)
+    s.cmd("fault", f"{cpl + 0x30:x}", f"{cpl + 0x40:x}", DECERR, 2)
+    s.cmd("delay", f"{cpl + 0x30:x}", f"{cpl + 0x40:x}", 10000)
+    s.wr("q", queue, "Q_DOORBELL", 5)
+    s.poll("q", queue, "Q_HEAD", 5, 0x1FFF, 5000)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, True, False, False), mask=0xF)
+    s.poll("q", queue, "Q_STATUS", halt_status(engine.Halt.CPL_BUS, 3), 0xFFFFFFFF, 300000)
+    s.rd("q", queue, "Q_HEAD", 5)
+    s.rd("q", queue, "Q_CPL_INDEX", 3)
+    s.rd("q", queue, "Q_IRQ_STATUS", 2, mask=0x3)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+    for slot in slots:
+        s.rd("p", 0, "P_SLOT_INFO", infos[2][slot], arg=slot, prot="priv")
+    s.cmd("fault_clear")
+    s.wr("q", queue, "Q_RESTART", 3)
+    s.wr("q", queue, "Q_IRQ_STATUS", 2)
+    s.cmd("wait_records", queue, 5, 300000)
+    for checked in results[3:]:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 8, 8)
+    for slot in slots:
+        s.rd("p", 0, "P_SLOT_INFO", infos[4][slot], arg=slot, prot="priv")
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, False, False, False), mask=0xF)
+    s.rd("q", queue, "Q_CPL_INDEX", 5)
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+
+def test_disable_halt(s, test):
+    """A queue is disabled while the write of its first record waits for a DECERR response and
+    its second job, an Encaps, waits for DRBG words. The disable aborts the Encaps, whose ABORTED
+    record queues behind the first, and the DECERR then halts the queue, which drops that record.
+    While halted, disabled and idle, the ring size and a restart index too far behind the producer
+    are refused. A restart leaves the queue disabled and fetching nothing, and enabling it runs both
+    jobs."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue = 11
+    ring = ring_for(queue, 1)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 3)
+    ek, dk = keygen_pair(512, "fixed")
+    jobs = [decaps_job(s, memory, queue, 0, 0, 512, dk, ciphertext(512, ek, "disable halt"), ring, 0x4D00),
+            encaps_job(s, memory, queue, 1, 1, 768, keygen_pair(768, "fixed")[0], ring, 0x4D01)]
+    cpl = ring.cpl_base
+    s.cmd("fault", f"{cpl:x}", f"{cpl + 0x10:x}", DECERR, 2)
+    s.cmd("delay", f"{cpl:x}", f"{cpl + 0x10:x}", 30000)
+    s.wr("q", queue, "Q_DOORBELL", 2)
+    s.poll("q", queue, "Q_HEAD", 2, 0x1FFF, 5000)
+    s.cmd("wait", 12000)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, True, False, False), mask=0xF)
+    s.rd("q", queue, "Q_CPL_INDEX", 0)
+
+    s.note("disable while the first record waits for its response")
+    s.wr("q", queue, "Q_CTRL", 0)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(False, True, False, False), mask=0xF)
+    s.poll("q", queue, "Q_STATUS", engine.queue_status(False, False, True, False, engine.Halt.CPL_BUS, 0),
+           0xFFFFFFFF, 100000)
+    s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.rd("q", queue, "Q_HEAD", 2)
+    s.rd("q", queue, "Q_DOORBELL", 2, mask=0x1FFF)
+    s.rd("q", queue, "Q_IRQ_STATUS", 2, mask=0x3)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+    s.note("ring size and restart rules while halted, disabled and idle")
+    s.wr("q", queue, "Q_RING_LOG2", 1, resp=SLVERR)
+    s.rd("q", queue, "Q_RING_LOG2", 1, mask=0xF)
+    s.wr("q", queue, "Q_DESC_BASE_LO", ring.desc_base & 0xFFFFFFFF)
+    s.rd("q", queue, "Q_DESC_BASE_LO", ring.desc_base & 0xFFFFFFFF)
+    # index 3 is three entries behind the producer index 2 of a two-entry ring
+    s.wr("q", queue, "Q_RESTART", 3, resp=SLVERR)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(False, False, True, False, engine.Halt.CPL_BUS, 0),
+         mask=0xFFFFFFFF)
+    s.wr("q", queue, "Q_RESTART", 0)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(False, False, False, False), mask=0xF)
+    s.rd("q", queue, "Q_HEAD", 0)
+    s.rd("q", queue, "Q_CPL_INDEX", 0)
+    words = drbg_for(test, 4)
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    s.cmd("wait", 3000)
+    s.cmd("drbg_taken", 0, 0)
+    s.rd("q", queue, "Q_HEAD", 0)
+    s.rd("q", queue, "Q_IRQ_STATUS", 2, mask=0x3)
+    s.wr("q", queue, "Q_IRQ_STATUS", 2)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", 0)
+
+    s.note("enabled again, both jobs run")
+    s.cmd("fault_clear")
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    s.wr("q", queue, "Q_CTRL", 1)
+    s.cmd("wait_records", queue, 2, 300000)
+    for checked in results:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 4, 4)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, False, False, False), mask=0xF)
+    s.rd("q", queue, "Q_CPL_INDEX", 2)
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+
+# a ring below 4 GB, so that only the low base registers need writing before INIT_DONE
+LOW_DESC_BASE = 0x0080_0000
+LOW_CPL_BASE = 0x0090_0000
+
+
+def test_reset_slots(s, test):
+    """Filled key slots, changed registers and a Decaps from a slot in flight meet a reset. In the
+    first cycle after it a bind is written, and a ring and its doorbell before INIT_DONE. The bind
+    and the descriptors wait for INIT_DONE. The reset left every slot unbound and empty and every
+    register at its reset value, so a Decaps from the rebound slot finds it empty, one from the other
+    slot is denied, and a KeyGen fills the rebound slot for the Decaps that follows."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue, slot, other_slot, forced = 13, 50, 51, 4
+    ring = ring_for(queue, 2)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    for number in (slot, other_slot):
+        bind_slot(s, keystore, number, queue)
+    s.wr("p", 0, "P_QUANTUM", 100, prot="priv")
+    s.wr("p", 0, "P_WEIGHT", 5, arg=queue, prot="priv")
+    s.wr("p", 0, "P_FORCE_DISABLE", 1 << forced, prot="priv")
+    words = drbg_for(test, 16)
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    seed = engine.drbg_bytes(words[:8])
+    old_ek, _ = mlkem.keygen_internal(mlkem.ML_KEM_512, seed[:32], seed[32:])
+    jobs = [keygen_job(s, memory, queue, 0, 0, 512, ring, 0x5E00, key_slot=slot),
+            keygen_job(s, memory, queue, 1, 1, 512, ring, 0x5E01, key_slot=other_slot)]
+    in_flight = decaps_job(s, memory, queue, 2, 2, 512, None, ciphertext(512, old_ek, "reset"), ring, 0x5E02,
+                           key_slot=slot)
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    s.wr("q", queue, "Q_DOORBELL", 2)
+    s.cmd("wait_records", queue, 2, 300000)
+    for checked in results:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 16, 16)
+    for number in (slot, other_slot):
+        s.rd("p", 0, "P_SLOT_INFO", keystore.info(number), arg=number, prot="priv")
+    held = in_flight.desc.addr1
+    s.cmd("delay", f"{held:x}", f"{held + 0x10:x}", 30000)
+    s.wr("q", queue, "Q_DOORBELL", 3)
+    s.poll("q", queue, "Q_HEAD", 3, 0x1FFF, 5000)
+    s.cmd("wait", 2000)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+    s.note("reset with a Decaps from a slot in flight")
+    s.cmd("reset", 5)
+    s.cmd("clear")
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    ring = engine.Ring(2, LOW_DESC_BASE + queue * PAGE_BYTES, LOW_CPL_BASE + queue * PAGE_BYTES)
+    s.cmd("ring", queue, f"{ring.desc_base:x}", f"{ring.cpl_base:x}", ring.log2, 0)
+    words = drbg_for(test + " after", 8)
+    seed = engine.drbg_bytes(words)
+    new_ek, _ = mlkem.keygen_internal(mlkem.ML_KEM_768, seed[:32], seed[32:])
+    c = ciphertext(768, new_ek, "after reset")
+    jobs = [
+        decaps_job(s, memory, queue, 0, 4, 768, None, c, ring, 0x5E10, key_slot=slot, regions=False),
+        decaps_job(s, memory, queue, 1, 5, 768, None, c, ring, 0x5E11, key_slot=other_slot, regions=False),
+        keygen_job(s, memory, queue, 2, 6, 768, ring, 0x5E12, key_slot=slot),
+        decaps_job(s, memory, queue, 3, 7, 768, None, c, ring, 0x5E13, key_slot=slot),
+    ]
+    keystore.bind(slot, queue)
+    bound_info = keystore.info(slot)
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    results = list(run_in_order(s, model, jobs, words))
+    assert [r.status for _, r in results] == [Status.SLOT_EMPTY, Status.SLOT_DENIED, Status.OK, Status.OK]
+    s.wr("p", 0, "P_SLOT_CMD", engine.slot_command(slot, queue, True), prot="priv", flags=FIRST_CYCLE)
+    s.rd("p", 0, "P_SLOT_CMD", 1 << 31, mask=1 << 31, prot="priv", flags=POST)
+    for number in (slot, other_slot):
+        s.rd("p", 0, "P_SLOT_INFO", 0, arg=number, prot="priv", flags=POST)
+    s.wr("q", queue, "Q_DESC_BASE_LO", ring.desc_base)
+    s.wr("q", queue, "Q_CPL_BASE_LO", ring.cpl_base)
+    s.wr("q", queue, "Q_RING_LOG2", ring.log2)
+    s.wr("q", queue, "Q_CTRL", 1)
+    s.wr("q", queue, "Q_DOORBELL", len(jobs))
+    # every access above completed while INIT_DONE was low
+    s.rd("p", 0, "P_ENGINE_STATUS", 0, mask=1, prot="priv")
+    s.wait_init()
+    s.cmd("drbg_load", len(words), s.word_file("drbg_after", words))
+    s.poll("p", 0, "P_SLOT_CMD", 0, 1 << 31, 2000, prot="priv")
+    s.cmd("wait_records", queue, len(jobs), 300000)
+    for checked in results:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 8, 8)
+    s.rd("p", 0, "P_SLOT_INFO", keystore.info(slot), arg=slot, prot="priv")
+    assert keystore.info(slot) == bound_info | 1 << 9
+    s.rd("p", 0, "P_SLOT_INFO", 0, arg=other_slot, prot="priv")
+    s.rd("p", 0, "P_QUANTUM", 512, prot="priv")
+    s.rd("p", 0, "P_WEIGHT", 1, arg=queue, prot="priv")
+    s.rd("p", 0, "P_FORCE_DISABLE", 0, prot="priv")
+    s.rd("q", queue, "Q_IRQ_ENABLE", 0)
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.rd("q", queue, "Q_CPL_INDEX", len(jobs))
+    s.cmd("irq", f"{irq_mask():x}", 0)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+
+GENERATION_WRAP = 1 << engine.GEN_BITS
+
+
+def test_slot_generation_wrap(s, test):
+    """A KeyGen to a slot waits for DRBG words while the slot is bound to its queue again 65,536
+    times, which brings the 16-bit bind generation back to its value at dispatch. The commit must
+    still be denied. A Decaps from the slot then finds it empty, and a second KeyGen fills it."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue, slot = 6, 33
+    ring = ring_for(queue, 2)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    bind_slot(s, keystore, slot, queue)
+    dispatch_info = keystore.info(slot)
+    words = drbg_for(test, 16)
+    seed = engine.drbg_bytes(words[8:])
+    ek, _ = mlkem.keygen_internal(mlkem.ML_KEM_768, seed[:32], seed[32:])
+    c = ciphertext(768, ek, "wrap")
+    jobs = [
+        keygen_job(s, memory, queue, 0, 0, 768, ring, 0x6A00, key_slot=slot),
+        decaps_job(s, memory, queue, 1, 1, 768, None, c, ring, 0x6A01, key_slot=slot, regions=False),
+        keygen_job(s, memory, queue, 2, 2, 768, ring, 0x6A02, key_slot=slot),
+        decaps_job(s, memory, queue, 3, 3, 768, None, c, ring, 0x6A03, key_slot=slot),
+    ]
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+    model.producer = len(jobs)
+    stream = engine.DrbgStream(words)
+    results = []
+    for job in jobs:
+        rebind = None
+        if job.index == 0:
+            def rebind():
+                for _ in range(GENERATION_WRAP):
+                    keystore.bind(slot, queue)
+                assert keystore.info(slot) == dispatch_info
+        index, _, result, record = model.run_next(stream, before_commit=rebind)
+        s.cmd("record", queue, index, f"{record.tag:x}", record.status, record.phase, int(not result.refused))
+        results.append((job, result))
+        if job.index == 0:
+            denied_info = keystore.info(slot)
+    assert [r.status for _, r in results] == [Status.SLOT_DENIED, Status.SLOT_EMPTY, Status.OK, Status.OK]
+
+    s.wr("q", queue, "Q_DOORBELL", 1)
+    s.poll("q", queue, "Q_HEAD", 1, 0x1FFF, 5000)
+    s.cmd("wait", 500)
+    s.note(f"the slot is bound again {GENERATION_WRAP} times while the KeyGen waits for DRBG words")
+    s.cmd("watchdog", 40 * GENERATION_WRAP)
+    for _ in range(GENERATION_WRAP):
+        s.wr("p", 0, "P_SLOT_CMD", engine.slot_command(slot, queue, True), prot="priv")
+        s.poll("p", 0, "P_SLOT_CMD", 0, 1 << 31, 2000, prot="priv")
+    s.rd("p", 0, "P_SLOT_INFO", dispatch_info, arg=slot, prot="priv")
+    s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, True, False, False), mask=0xF)
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    s.cmd("wait_records", queue, 1, 200000)
+    s.rd("p", 0, "P_SLOT_INFO", denied_info, arg=slot, prot="priv")
+    s.wr("q", queue, "Q_DOORBELL", len(jobs))
+    s.cmd("wait_records", queue, len(jobs), 300000)
+    for checked in results:
+        check_results(s, *checked)
+    s.cmd("drbg_taken", 16, 16)
+    s.rd("p", 0, "P_SLOT_INFO", keystore.info(slot), arg=slot, prot="priv")
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{irq_mask():x}", f"{1 << queue:x}")
+
+
+def test_disable_fetch(s, test):
+    """Equal weights, seven queues backlogged. A newly active queue is disabled while the fetch of
+    its head descriptor, held back 3,000 cycles by the memory, is in progress. The fetch completes,
+    the descriptor is not dispatched and the head stays, and no DRBG word is taken for it. The
+    cancelled grant does not use the queue's first-job pass, so once enabled again its job starts
+    after at most one job of each other queue."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    rings, jobs, m_words, ek = start_bound_backlog(s, test, memory, keystore, 1)
+    queue = 1
+    ring = rings[queue] = ring_for(queue, 1)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    job = encaps_job(s, memory, queue, 0, 0, 512, ek, ring, 0x7D00)
+    record_lines(s, [job], memory, keystore, rings)
+    fetch = ring.desc_address(0)
+    s.cmd("delay", f"{fetch:x}", f"{fetch + 0x40:x}", 3000)
+    for other in START_OTHERS:
+        s.wr("q", other, "Q_DOORBELL", START_JOBS)
+    s.cmd("wait", 4000)
+
+    s.note("disable while the head descriptor is fetched")
+    s.cmd("mark")
+    s.wr("q", queue, "Q_DOORBELL", 1)
+    s.cmd("wait_fetch", queue, 0, 2000, 1)
+    s.wr("q", queue, "Q_CTRL", 0)
+    s.rd("q", queue, "Q_HEAD", 0)
+    s.cmd("wait", 6000)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(False, False, False, False), mask=0xF)
+    s.rd("q", queue, "Q_HEAD", 0)
+    s.rd("q", queue, "Q_CPL_INDEX", 0)
+    s.rd("q", queue, "Q_DOORBELL", 1, mask=0x1FFF)
+    s.cmd("irq", f"{irq_mask():x}", 0)
+
+    s.note("enabled again, its first-job pass still holds")
+    s.cmd("mark")
+    s.wr("q", queue, "Q_CTRL", 1)
+    s.cmd("wait_records", queue, 1, 200000)
+    s.cmd("start_bound", queue, 1, *START_OTHERS)
+    s.rd("q", queue, "Q_HEAD", 1)
+    s.rd("q", queue, "Q_CPL_INDEX", 1)
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+    s.cmd("wait", 4)
+    s.cmd("irq", f"{1 << queue:x}", f"{1 << queue:x}")
+    start_bound_finish(s, rings, jobs + [job], m_words, ek, 4 * (len(jobs) + 1))
+
+
+TESTS.update({
+    "disable_fetch": test_disable_fetch,
+    "weight_running": test_weight_running,
+    "halt_slot_jobs": test_halt_slot_jobs,
+    "disable_halt": test_disable_halt,
+    "reset_slots": test_reset_slots,
+    "slot_generation_wrap": test_slot_generation_wrap,
+})
+
+
 if __name__ == "__main__":
     sys.exit(main())
