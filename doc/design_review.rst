@@ -29,7 +29,7 @@ First review
      - A slot rebound during a KeyGen to it received the old owner's seed, and a Decaps could read a slot rebound after its ownership check.
      - high
      - Bind generation per slot, one arbiter for binds, reads and commits, ownership checked in the cycle of the RAM access, and a commit whose owner or generation changed writes nothing and returns ``SLOT_DENIED``. Because the generation wraps, a commit also needs a check of the slot by its owner since its last bind or unbind.
-     - ``unit.keystore`` (rebind during a commit, a commit after 65,536 rebinds), ``top.slot_rebind``, ``make formal`` (``keystore_iso``)
+     - ``unit.keystore`` (rebind during a commit, a commit after 65,536 rebinds), ``top.slot_rebind``, ``top.slot_generation_wrap`` (65,536 binds while a KeyGen to the slot waits), ``make formal`` (``keystore_iso``)
    * - 4
      - Two KeyGen jobs to one slot could commit out of ring order, and a Decaps behind a KeyGen to its slot could read the old seed.
      - medium
@@ -39,7 +39,7 @@ First review
      - A completion-write error halted a queue while its younger job waited forever to write its record.
      - high
      - A halt aborts the queue's jobs and drops its records, and a job that ends early parks its record and frees its context.
-     - ``unit.cpl`` (halt and drop), ``unit.sched`` (completion halt), ``top.halt_record``
+     - ``unit.cpl`` (halt and drop), ``unit.sched`` (completion halt), ``top.halt_record``, ``top.halt_slot_jobs`` (halts with jobs of key slots in flight), ``top.disable_halt`` (a disable while the failing record write waits)
    * - 6
      - A queue that went idle and came back was given fresh credit each time and took far more than its share.
      - medium
@@ -112,7 +112,7 @@ Second review
      - After a reset in mid-traffic, a response to a request from before the reset would be taken as the answer to a new request with the same ID.
      - medium
      - The specification requires ``rst_n`` to reset the attached AXI path and drop the engine's transactions in progress. The engine cannot tell stale responses apart, so no logic is added.
-     - ``top.reset_mid_traffic`` (memory model reset with the engine, then a job that completes)
+     - ``top.reset_mid_traffic`` (memory model reset with the engine, then a job that completes), ``top.reset_slots`` (a reset while a Decaps from a slot waits for a read)
 
 Review of the grant order
 -------------------------
@@ -172,4 +172,4 @@ The scheduling rules were reviewed again when the grant order by balance per uni
      - A correction was scaled by the weight at the job's end, so a weight change while the job ran charged the wrong amount, and a restart before an aborted job's end would have refunded it into the zeroed balance.
      - low
      - The scheduler keeps the scale of each job's charge and corrects with it. A restart zeroes the balance and drops the queue's corrections still waiting. The register file accepts a restart only when the queue is halted and not busy, so a job of the queue cannot still be running.
-     - ``unit.sched`` (``fetch_halt`` and ``cpl_halt`` restarts, with the deficit checker's ``a_restart_zeroes``). No test changes a weight while a job runs.
+     - ``unit.sched`` (``fetch_halt`` and ``cpl_halt`` restarts, with the deficit checker's ``a_restart_zeroes``), ``top.weight_running`` (weight 8 to 1 while a long job runs)

@@ -36,14 +36,15 @@ Weaknesses
 - The constant-time tests run one job at a time with one memory timing (100 cycles, no DRBG stalls). The KeyGen and Encaps comparisons over different seeds use seeds whose every matrix entry takes three SHAKE128 blocks, and no two seeds with a four-block entry were compared.
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
-- No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
+- One test changes a queue's weight while one of its jobs runs (``top.weight_running``, 8 to 1 during one long job), and it sees the correction with the weight of the dispatch only through the grant order that follows. A scheduler that left the correction out altogether would pass it, because the dispatch charge alone gives the same order there. No test drives a balance to its lowest value.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
-- The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase.
+- The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase. The directed tests cover one case of each: ``top.halt_slot_jobs`` halts a queue while its KeyGen to a slot waits for DRBG words and again while its Decaps from a slot waits for its ciphertext, and ``top.disable_halt`` disables a queue while the write of its first record waits for the DECERR that halts it.
+- The specification does not say what a job aborted by a halt or a disable leaves in its output buffers, so ``top.halt_slot_jobs`` and ``top.disable_halt`` check only that such a job writes nowhere outside its own buffers, and the outputs of its run after the restart. Nor does it give the halt code and halt index after a restart, and these tests do not check them.
 - The random test bounds the DRBG words taken by jobs that failed by the demand of those jobs, and does not attribute each such partial run to its job.
 - Verilator merges the instances of a cover property written inside a generate loop into one coverage point, so ``make coverage`` would count such a cover as reached when any one instance is. No checker has one now. The sequencer's checker writes out each unit and context for this reason.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.
