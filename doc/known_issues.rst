@@ -44,6 +44,8 @@ Weaknesses
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
 - The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase. The directed tests cover one case of each: ``top.halt_slot_jobs`` halts a queue while its KeyGen to a slot waits for DRBG words and again while its Decaps from a slot waits for its ciphertext, and ``top.disable_halt`` disables a queue while the write of its first record waits for the DECERR that halts it.
+- No test places a job's buffer across the top of the 40-bit address space, so the wrap to address zero that the specification gives for such a buffer, and the split of its bursts there, are not exercised.
+- No test makes a register read and a write of the same register complete in one cycle, or a write that clears an interrupt status bit meet the event that sets it, because the testbench's register driver draws its ready signals at random and so cannot make an access complete in a chosen cycle. The outcomes that the specification gives for these meetings are not checked.
 - The specification does not say what a job aborted by a halt or a disable leaves in its output buffers, so ``top.halt_slot_jobs`` and ``top.disable_halt`` check only that such a job writes nowhere outside its own buffers, and the outputs of its run after the restart. Nor does it give the halt code and halt index after a restart, and these tests do not check them.
 - The random test bounds the DRBG words taken by jobs that failed by the demand of those jobs, and does not attribute each such partial run to its job.
 - Verilator merges the instances of a cover property written inside a generate loop into one coverage point, so ``make coverage`` would count such a cover as reached when any one instance is. No checker has one now. The sequencer's checker writes out each unit and context for this reason.
