@@ -1,6 +1,6 @@
 # Dorchester-PQC
 
-Dorchester-PQC is an ML-KEM engine for a data-processing unit. It runs FIPS 203 KeyGen, Encaps and Decaps at ML-KEM-512, -768 and -1024 for up to 32 software queues (16 in the default build) that share one engine, two jobs at a time. Each queue has its own descriptor ring in memory, its own register page and interrupt line, and its own share of the engine by weighted deficit round-robin. Keys can stay on chip in key slots bound to a queue.
+Dorchester-PQC 1.0 is an ML-KEM engine for a data-processing unit. It runs FIPS 203 KeyGen, Encaps and Decaps at ML-KEM-512, -768 and -1024 for up to 32 software queues (16 in the default build) that share one engine, two jobs at a time. Each queue has its own descriptor ring in memory, its own register page and interrupt line, and its own share of the engine by weighted deficit round-robin. Keys can stay on chip in key slots bound to a queue.
 
 ```
              AXI4-Lite                                       AXI4 manager (128-bit, 40-bit address)
@@ -46,7 +46,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator and slang on the shipped build and on the ends of each parameter range |
+| `make lint` | Verilator and slang on the shipped build and on the ends of each parameter range, and a check that every SystemVerilog file is as Verible's formatter writes it |
 | `make elab` | synthesis lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model's own tests, every unit testbench and every top-level test, ending with a line `N passed, N failed` |
 | `make coverage` | the same testbenches in Verilator, with line and branch coverage of the RTL against 90% |
@@ -55,7 +55,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 
 [doc/verification.rst](doc/verification.rst) describes the coverage, the proofs, the mutants and the constrained-random test. `make regress`, outside CI, runs more seeds of the random test, and `make perf`, also outside CI, runs the long measurements of the whole engine (fairness and sustained throughput), which that page describes too.
 
-`make synth` synthesizes the default build at the slow corner, and `make gate` runs its netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, takes the units one at a time through synthesis, placement and routing at 533 MHz at the slow and fast corners and checks each routed netlist for equivalence with its RTL. The whole design is past the 40,000 cells that one layout run may take, and [doc/implementation.rst](doc/implementation.rst) lists the units, the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
+`make synth` synthesizes the default build at the slow corner, and `make gate` runs its netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, lays the design out unit by unit. The whole design is past the 40,000 cells that one layout run may take, so each unit goes through synthesis, placement and routing alone, as the top with its interface ports as pins, at 533 MHz at the slow and fast corners, from one configuration and one constraints file, and each routed netlist is checked for equivalence with its RTL. The units are the codec (`dpq_codec`), key store (`dpq_keystore`), sampler (`dpq_sampler`), register file (`dpq_regs`), completion unit (`dpq_cpl`), Keccak unit (`dpq_keccak`), polynomial unit (`dpq_poly`), DMA read and write engines (`dpq_dma_rd`, `dpq_dma_wr`), scheduler (`dpq_sched`) and scratchpad (`dpq_spad`). The sequencer is past the limit too, so its context (`dpq_seq_ctx`), seed store (`dpq_seed`), stream router (`dpq_seq_route`) and issue logic (`dpq_seq_issue`) go through in its place. The wiring between the units, in `dpq_top` and `dpq_seq`, is synthesized by `make synth` but not laid out. [doc/implementation.rst](doc/implementation.rst) gives the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
