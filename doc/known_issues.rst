@@ -12,6 +12,7 @@ Failing tests
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
 - ``test:unit.sched_spec``: two scheduler cases fail. In the first, queue 0 holds a posted descriptor and its ``Q_CTRL.ENABLE`` is flipped every five cycles, while queue 5 posts one job to the otherwise idle engine. Queue 5 is not started within 20,000 cycles, against the start bound of the specification's Scheduling section, because every flip changes the eligible and pending vectors, each change restarts the settle count of the key tree (``dpq_sched.sv``, ``settle_q``), and no grant or refill is made until that count reaches zero. With 16 queues the count is 5 cycles, so one tenant writing its own control register every five cycles or faster stops every queue. In the second, a head descriptor that will be refused with ``DESC_INVALID`` enters the key tree with the estimate of its opcode and parameter set (``dpq_sched.sv``, the ``head_charge`` of ``u_order``), where the Scheduling section gives an estimate of zero, so a refused Decaps-1024 is handled after a KeyGen-512 of a queue with the smaller key.
 - ``test:unit.deficit``: lowering ``P_QUANTUM`` below a balance that a refill has raised to the old cap makes the deficit checker's ``a_below_cap`` fail. The balance is clamped three cycles after the new quantum reaches the scheduler, since the quantum is registered ahead of the credit multiply, while the checker allows two. No other test lowers the quantum under a positive balance.
+- ``test:top.ring_resize``: after a ``Q_RING_LOG2`` write the producer, head and completion indices keep their old values, so ``Q_DOORBELL``, ``Q_HEAD`` and ``Q_CPL_INDEX`` read 5 where the new size of 2 entries gives 1, the next record carries index 5, and the completion checker's ``in_index`` fails. The register file writes the size alone, and the scheduler hands its unwrapped head to the job and the records.
 
 Failing proofs
 --------------

@@ -604,6 +604,20 @@ class QueueModel:
         self.halt_index = self.cpl_index
         return self.halt_index
 
+    def resize(self, log2):
+        """A Q_RING_LOG2 write, refused while the queue is enabled, for a size outside 1 to 12, and
+        while its ring holds a descriptor. Every index keeps its value modulo 2^(n+1) of the new
+        size."""
+        if self.enabled or not 1 <= log2 <= 12:
+            return False
+        if not self.producer == self.head == self.cpl_index:
+            return False
+        self.ring = Ring(log2, self.ring.desc_base, self.ring.cpl_base)
+        self.producer = self.ring.wrap(self.producer)
+        self.head = self.ring.wrap(self.head)
+        self.cpl_index = self.ring.wrap(self.cpl_index)
+        return True
+
     def restart(self, index):
         if not self.halted:
             return False

@@ -536,6 +536,30 @@ def test_queue_halt_and_restart():
     assert not queue.restart(0)
 
 
+def test_queue_resize_wraps_indices():
+    memory, store = engine.Memory(), engine.KeyStore()
+    queue = engine.QueueModel(0, Ring(3, 0x1000, 0x2000), memory, store)
+    assert queue.post([Descriptor(0, 0, tag=t) for t in range(5)])
+    queue.run_all(drbg=None)
+    assert not queue.resize(1)
+    queue.enabled = False
+    assert not queue.resize(0) and not queue.resize(13)
+    assert queue.resize(1)
+    assert queue.producer == queue.head == queue.cpl_index == 1
+    assert (queue.ring.desc_base, queue.ring.cpl_base) == (0x1000, 0x2000)
+    queue.enabled = True
+    assert queue.post([Descriptor(0, 0, tag=9)])
+    index, _, _, record = queue.run_next(drbg=None)
+    assert index == record.index == 1 and record.phase == 1
+    assert queue.doorbell(3)
+    queue.enabled = False
+    assert not queue.resize(4)
+    queue.enabled = True
+    queue.run_all(drbg=None)
+    queue.enabled = False
+    assert queue.resize(4)
+    assert queue.producer == queue.head == queue.cpl_index == 3 and queue.ring.phase(3) == 1
+
 def test_drbg_ledger_attributes_interleaved_jobs():
     params = mlkem.ML_KEM_512
     d, z, m = seeds("ledger")

@@ -1945,6 +1945,117 @@ TESTS.update({
 })
 
 
+# a ring size changed while the ring is empty
+
+
+RESIZE_QUEUE = 3
+
+
+def resize_ring(s, model, log2):
+    """Disable the queue, change its ring size and read back every index, wrapped to the new size."""
+    queue = model.number
+    s.wr("q", queue, "Q_CTRL", 0)
+    model.enabled = False
+    s.poll("q", queue, "Q_STATUS", 0, 0x3, 2000)
+    assert model.resize(log2)
+    s.wr("q", queue, "Q_RING_LOG2", log2)
+    ring = model.ring
+    s.cmd("ring", queue, f"{ring.desc_base:x}", f"{ring.cpl_base:x}", log2, model.head)
+    s.rd("q", queue, "Q_RING_LOG2", log2)
+    s.rd("q", queue, "Q_HEAD", model.head)
+    s.rd("q", queue, "Q_CPL_INDEX", model.cpl_index)
+    s.rd("q", queue, "Q_DOORBELL", model.producer)
+
+
+def resize_refused(s, model, first, count, tag_base, total):
+    """Post count refused descriptors from index first and wait for their records."""
+    ring = model.ring
+    indices = [ring.advance(first, n) for n in range(count)]
+    jobs = post_refused(s, model.memory, model.number, ring, indices, tag_base)
+    producer = ring.advance(first, count)
+    assert model.doorbell(producer)
+    list(run_in_order(s, model, jobs, []))
+    s.wr("q", model.number, "Q_DOORBELL", producer)
+    s.cmd("wait_records", model.number, total, 40000)
+    s.poll("q", model.number, "Q_CPL_INDEX", producer, 0x1FFF, 1000)
+
+
+def test_ring_resize(s, test):
+    """Q_RING_LOG2 written on an empty ring: the producer, head and completion indices keep their
+    values modulo 2^(n+1) of the new size, in the registers, in the records and in the jobs after
+    the change. A shrink from 8 entries to 2, a grow to 16, and a shrink to 4 with index bits
+    above the new bit n set."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue = RESIZE_QUEUE
+    ring = ring_for(queue, 3)
+    setup_queue(s, queue, ring)
+    model = engine.QueueModel(queue, ring, memory, keystore, NUM_KEY_SLOTS)
+
+    s.note("five refused descriptors on a ring of 8, then a shrink to 2 entries")
+    resize_refused(s, model, 0, 5, 0x5E00, 5)
+    resize_ring(s, model, 1)
+    assert model.head == 1
+    s.wr("q", queue, "Q_CTRL", 1)
+    model.enabled = True
+    words = drbg_for(test + " encaps", 4)
+    s.cmd("drbg_load", len(words), s.word_file("drbg_encaps", words))
+    ek, _ = keygen_pair(768, "fixed")
+    job = encaps_job(s, memory, queue, model.head, 0, 768, ek, model.ring, 0x5E10)
+    assert model.doorbell(model.ring.advance(model.head))
+    results = list(run_in_order(s, model, [job], words))
+    s.wr("q", queue, "Q_DOORBELL", model.producer)
+    s.cmd("wait_records", queue, 6, 200000)
+    for checked, result in results:
+        check_results(s, checked, result)
+    s.cmd("drbg_taken", 4, 4)
+    s.rd("q", queue, "Q_HEAD", 2)
+    s.rd("q", queue, "Q_CPL_INDEX", 2)
+
+    s.note("a grow to 16 entries: index 2 now has phase 1, and the indices run past bit 4")
+    resize_ring(s, model, 4)
+    assert model.head == 2
+    s.wr("q", queue, "Q_CTRL", 1)
+    model.enabled = True
+    assert not model.doorbell(19)
+    s.wr("q", queue, "Q_DOORBELL", 19, resp=SLVERR)
+    resize_refused(s, model, 2, 16, 0x5E20, 22)
+    resize_refused(s, model, 18, 9, 0x5E40, 31)
+    s.rd("q", queue, "Q_HEAD", 27)
+
+    s.note("a shrink to 4 entries from index 27: bits 4 and 3 go")
+    resize_ring(s, model, 2)
+    assert model.head == 3
+    words = drbg_for(test + " keygen", 8)
+    s.cmd("drbg_load", len(words), s.word_file("drbg_keygen", words))
+    job = keygen_job(s, memory, queue, model.head, 1, 512, model.ring, 0x5E60)
+    assert model.doorbell(4)
+    s.wr("q", queue, "Q_DOORBELL", 4)
+    s.note("the size is locked while the ring holds a descriptor")
+    assert not model.resize(3)
+    s.wr("q", queue, "Q_RING_LOG2", 3, resp=SLVERR)
+    s.rd("q", queue, "Q_RING_LOG2", 2)
+    s.wr("q", queue, "Q_CTRL", 1)
+    model.enabled = True
+    results = list(run_in_order(s, model, [job], words))
+    s.cmd("wait_records", queue, 32, 200000)
+    for checked, result in results:
+        check_results(s, checked, result)
+    s.cmd("drbg_taken", 8, 8)
+    s.note("the next lap wraps the producer index to 0")
+    resize_refused(s, model, 4, 4, 0x5E70, 36)
+    assert model.producer == model.head == model.cpl_index == 0
+    s.rd("q", queue, "Q_HEAD", 0)
+    s.rd("q", queue, "Q_DOORBELL", 0)
+    s.rd("q", queue, "Q_STATUS", engine.queue_status(True, False, False, False))
+
+
+TESTS.update({
+    "ring_resize": test_ring_resize,
+})
+
+
 # the same tests run from a random initial state
 VARIANT_SUFFIX = "_rinit"
 
