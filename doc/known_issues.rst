@@ -12,7 +12,6 @@ Failing tests
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
 - ``test:unit.sched_spec``: two scheduler cases fail. In the first, queue 0 holds a posted descriptor and its ``Q_CTRL.ENABLE`` is flipped every five cycles, while queue 5 posts one job to the otherwise idle engine. Queue 5 is not started within 20,000 cycles, against the start bound of the specification's Scheduling section, because every flip changes the eligible and pending vectors, each change restarts the settle count of the key tree (``dpq_sched.sv``, ``settle_q``), and no grant or refill is made until that count reaches zero. With 16 queues the count is 5 cycles, so one tenant writing its own control register every five cycles or faster stops every queue. In the second, a head descriptor that will be refused with ``DESC_INVALID`` enters the key tree with the estimate of its opcode and parameter set (``dpq_sched.sv``, the ``head_charge`` of ``u_order``), where the Scheduling section gives an estimate of zero, so a refused Decaps-1024 is handled after a KeyGen-512 of a queue with the smaller key.
 - ``test:unit.deficit``: lowering ``P_QUANTUM`` below a balance that a refill has raised to the old cap makes the deficit checker's ``a_below_cap`` fail. The balance is clamped three cycles after the new quantum reaches the scheduler, since the quantum is registered ahead of the credit multiply, while the checker allows two. No other test lowers the quantum under a positive balance.
-- ``test:top.ring_resize``: after a ``Q_RING_LOG2`` write the producer, head and completion indices keep their old values, so ``Q_DOORBELL``, ``Q_HEAD`` and ``Q_CPL_INDEX`` read 5 where the new size of 2 entries gives 1, the next record carries index 5, and the completion checker's ``in_index`` fails. The register file writes the size alone, and the scheduler hands its unwrapped head to the job and the records.
 
 Failing proofs
 --------------
@@ -41,6 +40,7 @@ Weaknesses
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
+- No proof changes a ring size. The completion-order and start-bound proofs hold ring sizes fixed, so the wrap of the producer, head and completion indices after a ``Q_RING_LOG2`` write rests on ``top.ring_resize`` (one queue, no other traffic) and on the checkers' ``a_doorbell_in_ring``, ``a_head_in_ring``, ``a_job_index_in_ring``, ``index_in_ring`` and ``in_index``. The random test never changes a ring size.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
 - The scheduler checker's ``a_largest_key`` compares the grant with the key registers of the key tree itself, so no checker compares a key with the specification's formula. The estimate used for a head that will be refused (``unit.sched_spec``) was found by reading the RTL.
 - A change of ``P_QUANTUM`` marks the deficits as updated in the cycle after the new quantum arrives, but a balance above the new cap is clamped two cycles later, so the settle count of the key tree can end one cycle before the clamped balance has passed through the tree. A grant in that cycle would follow the keys from before the clamp. This rests on reading the RTL, and no test lowers the quantum under positive balances at the scheduler.

@@ -252,6 +252,8 @@ module dpq_cpl
         end else if (answered) begin
           busy[q] <= 1'b0;
         end
+        // a ring size change wraps the index in the next cycle
+        cpl_index[q] <= cpl_index[q] & index_mask[q];
         if (qcfg.restart[q]) begin
           cpl_index[q] <= qcfg.restart_index & index_mask[q];
           halted[q]    <= 1'b0;

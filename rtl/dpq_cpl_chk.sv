@@ -108,6 +108,7 @@ module dpq_cpl_chk
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (rec_fire && issue_queue == QW'(q)) open[q] <= 1'b1;
         else if (rsp_valid && answer_queue == QW'(q)) open[q] <= 1'b0;
+        expected[q] <= wrap(expected[q], ring_log2[q]);
         if (restart[q]) begin
           expected[q] <= wrap(restart_index, ring_log2[q]);
         end else if (rsp_valid && !rsp_err && answer_queue == QW'(q)) begin
@@ -161,6 +162,19 @@ module dpq_cpl_chk
   // state reported to the scheduler
   index_matches :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_index == expected);
+
+  // the index may keep the old size's bits only in the cycle after a size change
+  logic [NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2_last;
+  always_ff @(posedge clk) ring_log2_last <= ring_log2;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    index_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_index[q] == wrap(
+        cpl_index[q], ring_log2[q]
+    ) || cpl_index[q] == wrap(
+        cpl_index[q], ring_log2_last[q]
+    ));
+  end
 
   done_after_okay :
   assert property (@(posedge clk) disable iff (!rst_n) done_pulse != '0 |-> $past(

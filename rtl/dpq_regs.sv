@@ -346,7 +346,10 @@ module dpq_regs
             wdata[AXIL_DATA_W-1:BUF_ALIGN_BITS], BUF_ALIGN_BITS'(0)
           };
           WR_CPL_HI: cpl_base_q[wq][ADDR_W-1:AXIL_DATA_W] <= wdata[HI_W-1:0];
-          WR_RING_LOG2: ring_log2_q[wq] <= wdata[RING_LOG2_W-1:0];
+          WR_RING_LOG2: begin
+            ring_log2_q[wq] <= wdata[RING_LOG2_W-1:0];
+            doorbell_q[wq]  <= doorbell_q[wq] & index_mask(wdata[RING_LOG2_W-1:0]);
+          end
           WR_CTRL: enable_q[wq] <= wdata[0];
           WR_DOORBELL: doorbell_q[wq] <= w_value_index;
           WR_RESTART: begin

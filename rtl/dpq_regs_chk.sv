@@ -4,32 +4,34 @@ module dpq_regs_chk
 #(
     parameter int unsigned NUM_QUEUES = 16
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        awvalid,
-    input logic                        awready,
-    input logic                        wvalid,
-    input logic                        wready,
-    input logic                        bvalid,
-    input logic                        bready,
-    input logic [            1:0]      bresp,
-    input logic                        arvalid,
-    input logic                        arready,
-    input logic                        rvalid,
-    input logic                        rready,
-    input logic [            1:0]      rresp,
-    input logic [AXIL_DATA_W-1:0]      rdata,
-    input logic [ NUM_QUEUES-1:0]      done_pulse,
-    input logic [ NUM_QUEUES-1:0]      error_pulse,
-    input logic [ NUM_QUEUES-1:0][1:0] irq_status,
-    input logic [ NUM_QUEUES-1:0]      restart,
-    input logic [ NUM_QUEUES-1:0]      halted,
-    input logic [ NUM_QUEUES-1:0]      busy,
-    input logic                        bind_valid,
-    input logic                        bind_ready,
-    input logic [ KEY_SLOT_W-1:0]      bind_slot,
-    input logic [    QUEUE_W-1:0]      bind_queue,
-    input logic                        bind_attach
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    awvalid,
+    input logic                                    awready,
+    input logic                                    wvalid,
+    input logic                                    wready,
+    input logic                                    bvalid,
+    input logic                                    bready,
+    input logic [            1:0]                  bresp,
+    input logic                                    arvalid,
+    input logic                                    arready,
+    input logic                                    rvalid,
+    input logic                                    rready,
+    input logic [            1:0]                  rresp,
+    input logic [AXIL_DATA_W-1:0]                  rdata,
+    input logic [ NUM_QUEUES-1:0]                  done_pulse,
+    input logic [ NUM_QUEUES-1:0]                  error_pulse,
+    input logic [ NUM_QUEUES-1:0][            1:0] irq_status,
+    input logic [ NUM_QUEUES-1:0]                  restart,
+    input logic [ NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2,
+    input logic [ NUM_QUEUES-1:0][      IDX_W-1:0] doorbell,
+    input logic [ NUM_QUEUES-1:0]                  halted,
+    input logic [ NUM_QUEUES-1:0]                  busy,
+    input logic                                    bind_valid,
+    input logic                                    bind_ready,
+    input logic [ KEY_SLOT_W-1:0]                  bind_slot,
+    input logic [    QUEUE_W-1:0]                  bind_queue,
+    input logic                                    bind_attach
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -126,6 +128,13 @@ module dpq_regs_chk
   a_restart_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(restart));
 
+  // the producer index has no bit above bit n, also right after a size change
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_index
+    a_doorbell_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (doorbell[queue] & ~IDX_W'((32'd2 << ring_log2[queue]) - 32'd1)) == '0);
+  end
+
   // slot command handshake
   a_bind_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,6 +177,8 @@ bind dpq_regs dpq_regs_chk #(
     .error_pulse(qcfg.error_pulse),
     .irq_status(irq_status_q),
     .restart(restart_q),
+    .ring_log2(ring_log2_q),
+    .doorbell(doorbell_q),
     .halted(qcfg.halted),
     .busy(qcfg.busy),
     .bind_valid(binding.valid),

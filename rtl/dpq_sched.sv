@@ -568,6 +568,10 @@ module dpq_sched
           halt_index_q[queue] <= cpl.cpl_index[queue] & mask[queue];
           error_pulse_q[queue] <= 1'b1;
         end
+
+        // a ring size change wraps the head in the next cycle
+        head_q[queue] <= head_q[queue] & mask[queue];
+
         if (qcfg.restart[queue] && halted_q[queue]) begin
           halted_q[queue] <= 1'b0;
           halt_code_q[queue] <= HALT_NONE;

@@ -101,6 +101,7 @@ module dpq_sched_chk
       beat <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        expected[queue] <= expected[queue] & index_mask(ring_log2[queue]);
         if (restart[queue] && halted[queue]) begin
           expected[queue] <= restart_index & index_mask(ring_log2[queue]);
         end
@@ -187,7 +188,9 @@ module dpq_sched_chk
   // at most two dispatched and not completed
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     logic [IDX_W-1:0] mask;
+    logic [IDX_W-1:0] mask_last;
     assign mask = index_mask(ring_log2[queue]);
+    always_ff @(posedge clk) mask_last <= mask;
     a_two_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
         ring_log2[queue] != '0 |-> ((head[queue] - cpl_index[queue]) & mask) <= IDX_W'(2));
@@ -205,6 +208,13 @@ module dpq_sched_chk
     a_halted_holds_nothing :
     assert property (@(posedge clk) disable iff (!rst_n)
         halted[queue] |-> !held_valid[queue] && !busy[queue]);
+
+    // the head may keep the old size's bits only in the cycle after a size change
+    a_head_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) (head[queue] & ~(mask | mask_last)) == '0);
+    a_job_index_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid && job_queue == QUEUE_W'(queue) |-> (job_index & ~mask) == '0);
   end
 
   // fetch requests

@@ -67,6 +67,7 @@ module dpq_cpl_order_chk
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (rec_fire && rec_queue == QUEUE_W'(q)) open[q] <= 1'b1;
         else if (rsp_valid && answer_queue == QUEUE_W'(q)) open[q] <= 1'b0;
+        expected[q] <= wrap(expected[q], ring_log2[q]);
         if (restart[q]) begin
           expected[q] <= wrap(restart_index, ring_log2[q]);
           failed[q]   <= 1'b0;

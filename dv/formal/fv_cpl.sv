@@ -183,6 +183,7 @@ module fv_cpl
       end
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (dut.cpl_index[q] == (dut.cpl_index[q] & dut.index_mask[q]));
         assert (selected[q] <= 1);
         assert (dut.busy[q] == (selected[q] != 0));
         assert (dut.halted[q] == dut.u_order_chk.failed[q]);
