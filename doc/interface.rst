@@ -115,7 +115,7 @@ Interrupts
 Rings and indices
 -----------------
 
-Each queue has a descriptor ring of 2^n entries of 64 bytes at ``Q_DESC_BASE`` and a completion ring of 2^n entries of 16 bytes at ``Q_CPL_BASE``. All four indices (producer, head, completion and restart) are n+1 bits wide. The low n bits select the entry and bit n counts laps. Index arithmetic is modulo 2^(n+1), and bits of a written index above bit n are ignored.
+Each queue has a descriptor ring of 2^n entries of 64 bytes at ``Q_DESC_BASE`` and a completion ring of 2^n entries of 16 bytes at ``Q_CPL_BASE``. All four indices (producer, head, completion and restart) are n+1 bits wide. The low n bits select the entry and bit n counts laps. Index arithmetic is modulo 2^(n+1), and bits of a written index above bit n are ignored. An accepted ``Q_RING_LOG2`` write leaves each index at its value modulo 2^(n+1) of the new n, so a queue at index 5 on a ring of 8 entries is at index 1 after a change to 2 entries, and its next record carries index 1.
 
 Software writes the producer index to ``Q_DOORBELL`` after writing descriptors. The queue is backlogged while the producer index differs from ``Q_HEAD``, the queue is enabled, not force-disabled and not halted. At most 2^n descriptors may be ahead of ``Q_CPL_INDEX``: a doorbell write for which ``(producer - Q_CPL_INDEX) mod 2^(n+1)`` exceeds 2^n is refused with ``SLVERR``. A doorbell write that would move the producer index backwards, that is with ``(producer - Q_CPL_INDEX)`` smaller than the same distance of the current producer index, modulo 2^(n+1), is refused too. A doorbell write and a head advance in the same cycle are independent, because the head never passes the producer index.
 

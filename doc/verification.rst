@@ -183,7 +183,7 @@ With every proof above, ``make formal`` was run on this machine with ``FORMAL_JO
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive. With this record the proof took 140 s when run alone.
 
-The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
+The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle, so the wrap of the completion index to a new ring size is not proved. The harness also asserts that every completion index lies within its ring. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
 The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The proof assumes that the key tree names an eligible queue whenever the scheduler decides, which the scheduler checker's assertions ``a_grant_eligible`` and ``a_largest_key`` check in simulation. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
 
