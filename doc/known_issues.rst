@@ -40,6 +40,7 @@ Weaknesses
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - One test changes a queue's weight while one of its jobs runs (``top.weight_running``, 8 to 1 during one long job), and it sees the correction with the weight of the dispatch only through the grant order that follows. A scheduler that left the correction out altogether would pass it, because the dispatch charge alone gives the same order there. No test drives a balance to its lowest value.
+- No proof changes a ring size. The completion-order and start-bound proofs hold ring sizes fixed, so the wrap of the producer, head and completion indices after a ``Q_RING_LOG2`` write rests on ``top.ring_resize`` (one queue, no other traffic) and on the checkers' ``a_doorbell_in_ring``, ``a_head_in_ring``, ``a_job_index_in_ring``, ``index_in_ring`` and ``in_index``. The random test never changes a ring size.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
 - The scheduler checker's ``a_largest_key`` compares the grant with the key registers of the key tree itself, so no checker compares a key with the specification's formula. The estimate used for a head that will be refused (``unit.sched_spec``) was found by reading the RTL.
 - A change of ``P_QUANTUM`` marks the deficits as updated in the cycle after the new quantum arrives, but a balance above the new cap is clamped two cycles later, so the settle count of the key tree can end one cycle before the clamped balance has passed through the tree. A grant in that cycle would follow the keys from before the clamp. This rests on reading the RTL, and no test lowers the quantum under positive balances at the scheduler.
