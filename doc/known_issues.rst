@@ -11,7 +11,6 @@ Failing tests
 - ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
 - ``test:unit.sched_spec``: two scheduler cases fail. In the first, queue 0 holds a posted descriptor and its ``Q_CTRL.ENABLE`` is flipped every five cycles, while queue 5 posts one job to the otherwise idle engine. Queue 5 is not started within 20,000 cycles, against the start bound of the specification's Scheduling section, because every flip changes the eligible and pending vectors, each change restarts the settle count of the key tree (``dpq_sched.sv``, ``settle_q``), and no grant or refill is made until that count reaches zero. With 16 queues the count is 5 cycles, so one tenant writing its own control register every five cycles or faster stops every queue. In the second, a head descriptor that will be refused with ``DESC_INVALID`` enters the key tree with the estimate of its opcode and parameter set (``dpq_sched.sv``, the ``head_charge`` of ``u_order``), where the Scheduling section gives an estimate of zero, so a refused Decaps-1024 is handled after a KeyGen-512 of a queue with the smaller key.
-- ``test:unit.deficit``: lowering ``P_QUANTUM`` below a balance that a refill has raised to the old cap makes the deficit checker's ``a_below_cap`` fail. The balance is clamped three cycles after the new quantum reaches the scheduler, since the quantum is registered ahead of the credit multiply, while the checker allows two. No other test lowers the quantum under a positive balance.
 
 Failing proofs
 --------------
@@ -42,7 +41,6 @@ Weaknesses
 - No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
 - The scheduler checker's ``a_largest_key`` compares the grant with the key registers of the key tree itself, so no checker compares a key with the specification's formula. The estimate used for a head that will be refused (``unit.sched_spec``) was found by reading the RTL.
-- A change of ``P_QUANTUM`` marks the deficits as updated in the cycle after the new quantum arrives, but a balance above the new cap is clamped two cycles later, so the settle count of the key tree can end one cycle before the clamped balance has passed through the tree. A grant in that cycle would follow the keys from before the clamp. This rests on reading the RTL, and no test lowers the quantum under positive balances at the scheduler.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.

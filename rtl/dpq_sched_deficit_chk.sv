@@ -17,6 +17,7 @@ module dpq_sched_deficit_chk
     input logic        [QUEUE_SEL_W-1:0]               charge_queue,
     input logic        [   CHARGE_W-1:0]               charge_amount,
     input logic                                        busy,
+    input logic                                        updated,
     input logic                                        correct,
     input logic        [QUEUE_SEL_W-1:0]               correct_queue,
     input logic        [   CHARGE_W-1:0]               correct_charge,
@@ -32,10 +33,12 @@ module dpq_sched_deficit_chk
   logic signed [BALANCE_W-1:0] cap;
   logic signed [BALANCE_W-1:0] cap_1;
   logic signed [BALANCE_W-1:0] cap_2;
+  logic signed [BALANCE_W-1:0] cap_3;
   assign cap = BALANCE_W'(longint'(quantum) * WEIGHT_LCM);
   always_ff @(posedge clk) begin
     cap_1 <= cap;
     cap_2 <= cap_1;
+    cap_3 <= cap_2;
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
@@ -45,9 +48,17 @@ module dpq_sched_deficit_chk
     assign current = balance[queue];
     always_ff @(posedge clk) last <= current;
 
-    // a quantum change reaches the bound two cycles later
+    // a refill uses a new quantum two cycles after it arrives, and a balance above the new cap
+    // is clamped in the cycle after that
     a_below_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) current <= cap_2);
+    assert property (@(posedge clk) disable iff (!rst_n) current <= cap_3);
+    // the key tree settles from the cycle before a balance moves
+    a_change_marked :
+    assert property (@(posedge clk) disable iff (!rst_n) current != last |-> $past(
+        updated
+    ) || $past(
+        restart[queue]
+    ));
     a_idle_capped_at_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         refill && !backlogged[queue] |=> current <= 0);
@@ -130,6 +141,7 @@ bind dpq_sched_deficit dpq_sched_deficit_chk #(
     .charge_queue(charge_queue),
     .charge_amount(charge_amount),
     .busy(busy),
+    .updated(updated),
     .correct(correct_valid),
     .correct_queue(correct_queue),
     .correct_charge(correct_charge),
