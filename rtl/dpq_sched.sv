@@ -232,6 +232,7 @@ module dpq_sched
   logic grant_go;
   logic consume_go;
   logic order_changed;
+  logic [CHARGE_W-1:0] head_estimate;
   logic order_found;
   logic [QUEUE_SEL_W-1:0] order_pick;
   logic order_ready;
@@ -252,13 +253,18 @@ module dpq_sched
       .pointer(pointer_q),
       .head_load(store_go),
       .head_queue(done_queue),
-      .head_charge(charge_of(opcode_e'(4'(done_held.opcode)), done_held.pset, done_head.key_slot)),
+      .head_charge(head_estimate),
       .changed(order_changed),
       .found(order_found),
       .pick(order_pick),
       .pick_ready(order_ready),
       .rotation(order_rotation),
       .refill_due(order_refill)
+  );
+
+  // a head that will be refused is keyed with no estimate
+  assign head_estimate = done_head.invalid ? '0 : charge_of(
+      opcode_e'(4'(done_held.opcode)), done_held.pset, done_head.key_slot
   );
 
   // held descriptors, one per queue
