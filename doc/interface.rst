@@ -209,10 +209,10 @@ Scheduling
 Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed deficit. The deficit is kept per unit of weight, as a balance B equal to the deficit in cycles times 840/w (840 is the least common multiple of 1 to 8), so balances of queues with different weights compare directly and every charge is exact. B is zero after reset and after a restart, is 32 bits wide and saturates at -2^31.
 
 - A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while ``(Q_HEAD - Q_CPL_INDEX) mod 2^(n+1)`` is 2 or more (two descriptors dispatched or refused and without a record), while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
-- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below, and zero for a descriptor that will be refused). K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue whose head was dispatched or refused, in queue-number order.
+- Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below, and zero for a descriptor that will be refused). K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue whose head was dispatched or refused, in queue-number order. The keys are compared in a pipeline, so a grant considers only the queues that have been eligible for the last 2 + log2(``NUM_QUEUES``) cycles (6 with 16 queues), and a queue that has just become eligible can be passed over by one grant.
 - A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end, with the w of the dispatch. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1. A refused descriptor is charged nothing.
 - When a context is free, at least one queue is eligible, every eligible queue is in debt (B below zero) and none of them holds a first-job pass, every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles) in place of a grant. No refill raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by it. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
-- A queue receives a first-job pass when a descriptor is posted to its empty ring while it has no job in flight. The pass is kept until the queue's head is dispatched or refused, its ring is empty again, or it halts. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. A pass holder is waiting while it is backlogged and its head is not held back. While any pass holder is waiting, the keys are set aside and grants go in rotation: the grant goes to the first queue after the last queue whose head was dispatched or refused, in queue-number order, that is eligible and not in debt or is a waiting pass holder, and while that queue's head is still being fetched no grant is made.
+- A queue receives a first-job pass when a descriptor is posted to its empty ring while it has no job in flight. The pass is kept until the queue's head is dispatched or refused, its ring is empty again, or it halts. A grant that is cancelled before its dispatch, by a disable or otherwise, does not use the pass. A pass holder is waiting while it is backlogged and its head is not held back. While any pass holder is waiting, the keys are set aside and grants go in rotation: the grant goes to the first queue after the last queue whose head was dispatched or refused, in queue-number order, that is eligible and not in debt or is a waiting pass holder, and while that queue's head is still being fetched no grant is made. The rotation follows the queues' state of two cycles before, so here too a queue that has just become eligible or received its pass can be passed over by one grant.
 
 The estimates E are:
 

@@ -185,7 +185,7 @@ The key store proof makes the seed RAM macros cut points. A harness register per
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
-The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The proof assumes that the key tree names an eligible queue whenever the scheduler decides, which the scheduler checker's assertions ``a_grant_eligible`` and ``a_largest_key`` check in simulation. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
+The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The key tree's output is left free, so it may name any queue when the scheduler decides, including one that is no longer eligible. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
 
 The scratchpad proofs make the RAM macros cut points. One partition is given a secret value, a nonzero constant that no writer puts into the other partition, and a macro of the other partition may return any value but that one. The proofs show that no write into the other partition's banks carries the secret, so the assumption holds for the real macros from reset, given that their power-up contents do not hold the secret either. Between a request and its response, every lane is held in one place at most (its bank's read queue, a return register or the response buffer) and carries its request's partition, and the proof keeps this as an invariant. The clients keep the rules of the stream port (the lanes of one request in distinct banks, slots below 24), and the polynomial unit uses rows within the banks. Reset, scrubs and locks are unconstrained. The checker ``dpq_spad_iso_chk`` states the same isolation for simulation by the route of each lane, where every granted stream read or write serves a request that names the bank's partition and every returned lane was read from its request's partition or is zero. It is not part of the proof.
 

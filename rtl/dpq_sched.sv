@@ -231,7 +231,6 @@ module dpq_sched
   // grant order
   logic grant_go;
   logic consume_go;
-  logic order_changed;
   logic [CHARGE_W-1:0] head_estimate;
   logic order_found;
   logic [QUEUE_SEL_W-1:0] order_pick;
@@ -254,7 +253,6 @@ module dpq_sched
       .head_load(store_go),
       .head_queue(done_queue),
       .head_charge(head_estimate),
-      .changed(order_changed),
       .found(order_found),
       .pick(order_pick),
       .pick_ready(order_ready),
@@ -322,7 +320,10 @@ module dpq_sched
     end else begin
       // a cancelled grant leaves the pointer where it was
       if (consume_go) pointer_q <= cur_q;
-      if (state_q != S_IDLE || refill_go || deficit_updated || order_changed) begin
+      // Decisions wait for the key tree only after the scheduler's own balance and pointer
+      // changes. Enable, doorbell and fetch events reach the root a few cycles late and the grant
+      // checks that its queue is still eligible, so register writes never hold decisions off.
+      if (consume_go || refill_go || deficit_updated) begin
         settle_q <= SETTLE_CYCLES;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;

@@ -6,72 +6,79 @@ module dpq_sched_chk
     parameter int unsigned NUM_QUEUES  = 16,
     parameter int unsigned QUEUE_SEL_W = 4
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic    [ NUM_QUEUES-1:0][      IDX_W-1:0] head,
-    input logic    [ NUM_QUEUES-1:0][      IDX_W-1:0] cpl_index,
-    input logic    [ NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2,
-    input logic    [ NUM_QUEUES-1:0][     ADDR_W-1:0] desc_base,
-    input logic    [ NUM_QUEUES-1:0]                  restart,
-    input logic    [      IDX_W-1:0]                  restart_index,
-    input logic    [ NUM_QUEUES-1:0]                  halted,
-    input logic    [ NUM_QUEUES-1:0]                  busy,
-    input logic    [ NUM_QUEUES-1:0]                  error_pulse,
-    input logic    [ NUM_QUEUES-1:0]                  held_valid,
-    input logic    [ NUM_QUEUES-1:0]                  fetching,
-    input logic                                       init_done,
-    input logic                                       grant,
-    input logic                                       refill,
-    input logic                                       consume,
-    input logic                                       cancel,
-    input logic    [QUEUE_SEL_W-1:0]                  consume_queue,
-    input logic    [QUEUE_SEL_W-1:0]                  pointer,
-    input logic                                       fetch_issue,
-    input logic    [QUEUE_SEL_W-1:0]                  fetch_queue,
-    input logic                                       fetch_outstanding,
-    input logic                                       fetch_valid,
-    input logic                                       fetch_ready,
-    input logic    [     ADDR_W-1:0]                  fetch_addr,
-    input logic    [      LEN_W-1:0]                  fetch_len,
-    input logic    [    QUEUE_W-1:0]                  fetch_queue_out,
-    input logic                                       data_valid,
-    input logic                                       data_ready,
-    input logic                                       data_last,
-    input logic                                       key_valid,
-    input logic                                       key_ready,
-    input logic                                       key_rsp,
-    input logic    [ KEY_SLOT_W-1:0]                  key_slot,
-    input logic    [    QUEUE_W-1:0]                  key_queue,
-    input logic                                       job_valid,
-    input logic                                       job_ctx,
-    input logic    [    QUEUE_W-1:0]                  job_queue,
-    input logic    [      IDX_W-1:0]                  job_index,
-    input opcode_e                                    job_opcode,
-    input pset_e                                      job_pset,
-    input logic                                       job_key_slot,
-    input logic                                       job_fence,
-    input logic    [ KEY_SLOT_W-1:0]                  job_slot,
-    input logic    [    NUM_CTX-1:0]                  ctx_free,
-    input logic    [    NUM_CTX-1:0]                  abort,
-    input logic                                       end_valid,
-    input logic                                       end_ctx,
-    input logic    [    NUM_CTX-1:0]                  ctx_busy,
-    input logic    [    NUM_CTX-1:0][QUEUE_SEL_W-1:0] ctx_queue,
-    input logic    [    NUM_CTX-1:0]                  ctx_key_slot,
-    input logic    [    NUM_CTX-1:0][ KEY_SLOT_W-1:0] ctx_slot,
-    input logic                                       rec_valid,
-    input logic                                       rec_ready,
-    input rec_t                                       rec,
-    input logic    [ NUM_QUEUES-1:0]                  cpl_pending,
-    input logic                                       charge,
-    input logic    [           13:0]                  charge_amount,
-    input logic    [ NUM_QUEUES-1:0]                  pass,
-    input logic    [ NUM_QUEUES-1:0]                  eligible,
-    input logic    [ NUM_QUEUES-1:0]                  pending,
-    input logic    [ NUM_QUEUES-1:0]                  in_debt,
-    input logic    [QUEUE_SEL_W-1:0]                  pick,
-    input logic                                       rotation,
-    input logic    [ NUM_QUEUES-1:0][ORDER_KEY_W-1:0] order_key
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic        [ NUM_QUEUES-1:0][      IDX_W-1:0] head,
+    input logic        [ NUM_QUEUES-1:0][      IDX_W-1:0] cpl_index,
+    input logic        [ NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2,
+    input logic        [ NUM_QUEUES-1:0][     ADDR_W-1:0] desc_base,
+    input logic        [ NUM_QUEUES-1:0]                  restart,
+    input logic        [      IDX_W-1:0]                  restart_index,
+    input logic        [ NUM_QUEUES-1:0]                  halted,
+    input logic        [ NUM_QUEUES-1:0]                  busy,
+    input logic        [ NUM_QUEUES-1:0]                  error_pulse,
+    input logic        [ NUM_QUEUES-1:0]                  held_valid,
+    input logic        [ NUM_QUEUES-1:0]                  fetching,
+    input logic                                           init_done,
+    input logic                                           grant,
+    input logic                                           refill,
+    input logic                                           consume,
+    input logic                                           cancel,
+    input logic        [QUEUE_SEL_W-1:0]                  consume_queue,
+    input logic        [QUEUE_SEL_W-1:0]                  pointer,
+    input logic                                           fetch_issue,
+    input logic        [QUEUE_SEL_W-1:0]                  fetch_queue,
+    input logic                                           fetch_outstanding,
+    input logic                                           fetch_valid,
+    input logic                                           fetch_ready,
+    input logic        [     ADDR_W-1:0]                  fetch_addr,
+    input logic        [      LEN_W-1:0]                  fetch_len,
+    input logic        [    QUEUE_W-1:0]                  fetch_queue_out,
+    input logic                                           data_valid,
+    input logic                                           data_ready,
+    input logic                                           data_last,
+    input logic                                           key_valid,
+    input logic                                           key_ready,
+    input logic                                           key_rsp,
+    input logic        [ KEY_SLOT_W-1:0]                  key_slot,
+    input logic        [    QUEUE_W-1:0]                  key_queue,
+    input logic                                           job_valid,
+    input logic                                           job_ctx,
+    input logic        [    QUEUE_W-1:0]                  job_queue,
+    input logic        [      IDX_W-1:0]                  job_index,
+    input opcode_e                                        job_opcode,
+    input pset_e                                          job_pset,
+    input logic                                           job_key_slot,
+    input logic                                           job_fence,
+    input logic        [ KEY_SLOT_W-1:0]                  job_slot,
+    input logic        [    NUM_CTX-1:0]                  ctx_free,
+    input logic        [    NUM_CTX-1:0]                  abort,
+    input logic                                           end_valid,
+    input logic                                           end_ctx,
+    input logic        [    NUM_CTX-1:0]                  ctx_busy,
+    input logic        [    NUM_CTX-1:0][QUEUE_SEL_W-1:0] ctx_queue,
+    input logic        [    NUM_CTX-1:0]                  ctx_key_slot,
+    input logic        [    NUM_CTX-1:0][ KEY_SLOT_W-1:0] ctx_slot,
+    input logic                                           rec_valid,
+    input logic                                           rec_ready,
+    input rec_t                                           rec,
+    input logic        [ NUM_QUEUES-1:0]                  cpl_pending,
+    input logic                                           charge,
+    input logic        [           13:0]                  charge_amount,
+    input logic        [ NUM_QUEUES-1:0]                  pass,
+    input logic        [ NUM_QUEUES-1:0]                  eligible,
+    input logic        [ NUM_QUEUES-1:0]                  pending,
+    input logic        [ NUM_QUEUES-1:0]                  in_debt,
+    input logic        [QUEUE_SEL_W-1:0]                  pick,
+    input logic                                           rotation,
+    input logic        [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] weight,
+    input logic signed [  BALANCE_W-1:0]                  balance          [NUM_QUEUES],
+    input logic                                           store,
+    input logic        [QUEUE_SEL_W-1:0]                  store_queue,
+    input logic                                           store_invalid,
+    input opcode_e                                        store_opcode,
+    input pset_e                                          store_pset,
+    input logic                                           store_key_slot
 );
 
   localparam int unsigned DESC_SHIFT = 6;
@@ -270,26 +277,45 @@ module dpq_sched_chk
   ));
 
   // grant order: round robin after the pointer while a pass holder is offered, else the largest
-  // key; the arbiter sees the vectors one cycle late
-  logic [ NUM_QUEUES-1:0] pass_offered;
-  logic [ NUM_QUEUES-1:0] offered_last;
-  logic [ NUM_QUEUES-1:0] eligible_last;
-  logic [ NUM_QUEUES-1:0] in_debt_last;
+  // key. The rotation sees the vectors two cycles late and the key tree sees them
+  // ORDER_LATENCY cycles late, so only a queue eligible all through that time is compared.
+  localparam int unsigned ORDER_LATENCY = 1 + QUEUE_SEL_W;
+
+  logic [NUM_QUEUES-1:0] pass_offered;
+  logic [NUM_QUEUES-1:0] offered_last;
+  logic [NUM_QUEUES-1:0] offered_before;
+  logic [NUM_QUEUES-1:0] eligible_last;
+  logic [NUM_QUEUES-1:0] eligible_before;
+  logic [NUM_QUEUES-1:0] in_debt_last;
+  logic [NUM_QUEUES-1:0] in_debt_before;
+  logic [QUEUE_SEL_W-1:0] pointer_last;
+  logic [ORDER_LATENCY:0][NUM_QUEUES-1:0] eligible_seen;
+  logic [NUM_QUEUES-1:0] considered;
   logic [QUEUE_SEL_W-1:0] rotation_next;
   logic [QUEUE_SEL_W-1:0] pointer_next;
   always_ff @(posedge clk) begin
-    offered_last  <= pass_offered;
-    eligible_last <= eligible;
-    in_debt_last  <= in_debt;
+    offered_last <= pass_offered;
+    offered_before <= offered_last;
+    eligible_before <= eligible_last;
+    in_debt_last <= in_debt;
+    in_debt_before <= in_debt_last;
+    pointer_last <= pointer;
+    eligible_seen <= {eligible_seen[ORDER_LATENCY-1:0], eligible};
   end
-  assign pass_offered = pass & (eligible | pending);
+  assign pass_offered  = pass & (eligible | pending);
+  assign eligible_last = eligible_seen[0];
 
   always_comb begin
-    rotation_next = pointer;
+    considered = '1;
+    for (int age = 0; age <= ORDER_LATENCY; age++) considered &= eligible_seen[age];
+  end
+
+  always_comb begin
+    rotation_next = pointer_last;
     for (int step = NUM_QUEUES; step >= 1; step--) begin
       int unsigned queue;
-      queue = (int'(pointer) + step) % NUM_QUEUES;
-      if ((eligible_last[queue] && !in_debt_last[queue]) || offered_last[queue]) begin
+      queue = (int'(pointer_last) + step) % NUM_QUEUES;
+      if ((eligible_before[queue] && !in_debt_before[queue]) || offered_before[queue]) begin
         rotation_next = QUEUE_SEL_W'(queue);
       end
     end
@@ -301,14 +327,35 @@ module dpq_sched_chk
     end
   end
 
+  // key of each head by the Scheduling section: the balance less half the estimate, in the
+  // balance units of the weight at the fetch, with no estimate for a head that will be refused
+  longint half_estimate[NUM_QUEUES];
+  longint key[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) half_estimate[queue] <= 0;
+    end else if (store) begin
+      half_estimate[store_queue] <= store_invalid ? 0 :
+          longint'(estimate(store_opcode, store_pset, store_key_slot) / 2) *
+          longint'(WEIGHT_LCM / int'(weight[store_queue]));
+    end
+  end
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      key[queue] = longint'(balance[queue]) - half_estimate[queue];
+    end
+  end
+
   a_rotation_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> rotation == (offered_last != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> rotation == (offered_before != '0));
   a_rotation_pick :
   assert property (@(posedge clk) disable iff (!rst_n) grant && rotation |-> pick == rotation_next);
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
     a_largest_key :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant && !rotation && eligible_last[queue] |-> order_key[queue] <= order_key[pick]);
+        grant && !rotation && considered[queue] |-> key[queue] <= key[pick]);
   end
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> eligible_last[pick]);
@@ -399,6 +446,13 @@ bind dpq_sched dpq_sched_chk #(
     .in_debt(in_debt),
     .pick(order_pick),
     .rotation(order_rotation),
-    .order_key(u_order.key_q)
+    .weight(qcfg.weight),
+    .balance(balance),
+    .store(store_go),
+    .store_queue(done_queue),
+    .store_invalid(done_head.invalid),
+    .store_opcode(opcode_e'(4'(done_held.opcode))),
+    .store_pset(done_held.pset),
+    .store_key_slot(done_head.key_slot)
 );
 `endif

@@ -18,7 +18,6 @@ module dpq_sched_order
     input  logic                                        head_load,
     input  logic        [QUEUE_SEL_W-1:0]               head_queue,
     input  logic        [   CHARGE_W-1:0]               head_charge,
-    output logic                                        changed,
     output logic                                        found,
     output logic        [QUEUE_SEL_W-1:0]               pick,
     output logic                                        pick_ready,
@@ -61,6 +60,7 @@ module dpq_sched_order
   logic [NUM_QUEUES-1:0][ORDER_KEY_W-1:0] key_q;
   logic [NUM_QUEUES-1:0][QUEUE_SEL_W-1:0] rank_q;
   logic [NUM_QUEUES-1:0] in_debt_q;
+  logic [NUM_QUEUES-1:0] stale_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,6 +70,7 @@ module dpq_sched_order
       key_q <= '0;
       rank_q <= '0;
       in_debt_q <= '0;
+      stale_q <= '0;
     end else begin
       eligible_q <= eligible;
       pending_q  <= pending;
@@ -77,6 +78,7 @@ module dpq_sched_order
       in_debt_q  <= in_debt;
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         logic signed [ORDER_KEY_W-1:0] key;
+        stale_q[queue] <= load_q && load_queue_q == QUEUE_SEL_W'(queue);
         key = ORDER_KEY_W'(balance[queue]) - ORDER_KEY_W'(half_q[queue]);
         // offset binary, so that the tree compares unsigned
         key_q[queue] <= {~key[ORDER_KEY_W-1], key[ORDER_KEY_W-2:0]};
@@ -86,9 +88,6 @@ module dpq_sched_order
       end
     end
   end
-
-  assign changed = head_load || load_q || eligible != eligible_q || pending != pending_q
-      || pass != pass_q;
 
   // while a pass holder is offered, grants go round robin after the pointer over the eligible
   // queues out of debt and the pass holders, and a pass holder still being fetched is waited
@@ -117,7 +116,9 @@ module dpq_sched_order
   end
 
   // otherwise the largest key among the eligible queues, equal keys to the lowest rank. Node 1
-  // is the root, node n has children 2n and 2n+1, and every level is registered.
+  // is the root, node n has children 2n and 2n+1, and every level is registered, so the root
+  // holds the winner over the leaves of LEVELS cycles before. A head is left out of the leaves
+  // for the one cycle in which it is eligible but its key still has the half of the head before.
   typedef struct packed {
     logic                   valid;
     logic [ORDER_KEY_W-1:0] key;
@@ -130,7 +131,7 @@ module dpq_sched_order
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_QUEUES) begin : g_queue
       assign node[LEAVES+leaf] = '{
-              valid: eligible_q[leaf],
+              valid: eligible_q[leaf] && !stale_q[leaf],
               key: key_q[leaf],
               rank: rank_q[leaf],
               index: QUEUE_SEL_W'(leaf)
@@ -166,7 +167,8 @@ module dpq_sched_order
   assign pick_ready = eligible_q[pick];
 
   // an eligible pass holder is granted whatever its balance, so no refill goes before it
-  assign refill_due = tree_found && (eligible_q & ~in_debt_q) == '0 && (eligible_q & pass_q) == '0;
+  assign refill_due = eligible_q != '0 && (eligible_q & ~in_debt_q) == '0
+      && (eligible_q & pass_q) == '0;
 
   // every estimate is even
   logic unused_order;

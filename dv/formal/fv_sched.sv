@@ -293,13 +293,6 @@ module fv_sched
             || (posted[dut.done_queue] && (idle || dut.cur_q != dut.done_queue)));
   end
 
-  // the key tree is a cut point too: when the scheduler decides, the queue it names is eligible,
-  // whatever the balances
-  always_comb begin
-    assume (!dut.decide || !dut.u_order.tree_found
-            || dut.u_order.eligible_q[dut.u_order.tree_pick]);
-  end
-
   always_comb begin
     if (rst_n && !first) begin
       // dispatch state
