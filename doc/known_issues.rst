@@ -10,7 +10,6 @@ Failing tests
 - ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,880 to 2,883 cycles at ML-KEM-512, 4,550 to 4,552 at ML-KEM-768, 6,424 to 6,427 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
 - ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
-- ``test:unit.sched_spec``: two scheduler cases fail. In the first, queue 0 holds a posted descriptor and its ``Q_CTRL.ENABLE`` is flipped every five cycles, while queue 5 posts one job to the otherwise idle engine. Queue 5 is not started within 20,000 cycles, against the start bound of the specification's Scheduling section, because every flip changes the eligible and pending vectors, each change restarts the settle count of the key tree (``dpq_sched.sv``, ``settle_q``), and no grant or refill is made until that count reaches zero. With 16 queues the count is 5 cycles, so one tenant writing its own control register every five cycles or faster stops every queue. In the second, a head descriptor that will be refused with ``DESC_INVALID`` enters the key tree with the estimate of its opcode and parameter set (``dpq_sched.sv``, the ``head_charge`` of ``u_order``), where the Scheduling section gives an estimate of zero, so a refused Decaps-1024 is handled after a KeyGen-512 of a queue with the smaller key.
 
 Failing proofs
 --------------
@@ -38,9 +37,9 @@ Weaknesses
 - The constant-time tests run one job at a time with one memory timing (100 cycles, no DRBG stalls). The KeyGen and Encaps comparisons over different seeds use seeds whose every matrix entry takes three SHAKE128 blocks, and no two seeds with a four-block entry were compared.
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
+- A descriptor that will be refused is keyed with an estimate of zero and charged nothing, as the Scheduling section gives, so a queue whose heads are all refused keeps its balance and with it the largest key. Enough such queues, each limited only by its own record writes, could take every grant and hold back a backlogged queue that has no first-job pass. This rests on reasoning, and no test posts refused descriptors from many queues.
+- A grant cancelled because its queue was disabled before dispatch takes the grant's own cycles and one latency of the key tree (7 cycles or more with 16 queues), and the queue's next head needs a new descriptor fetch of 8 beats. Queues disabled in exactly those cycles, with their fetches arriving back to back, could keep the scheduler from dispatching for as long as they keep it up. This rests on reasoning, and no test times disables to grants. ``unit.sched_spec`` flips one queue's enable every 1 to 5 cycles without regard to the grants.
 - No test changes a queue's weight while one of its jobs runs, so the correction with the weight of the dispatch is not exercised. No test drives a balance to its lowest value.
-- The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
-- The scheduler checker's ``a_largest_key`` compares the grant with the key registers of the key tree itself, so no checker compares a key with the specification's formula. The estimate used for a head that will be refused (``unit.sched_spec``) was found by reading the RTL.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.

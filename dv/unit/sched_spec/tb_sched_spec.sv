@@ -213,7 +213,7 @@ module tb_sched_spec
 
   initial begin
     rst_n = 1'b0;
-    case_enable_toggle(5);
+    for (int period = 1; period <= 5; period++) case_enable_toggle(period);
     case_refused_key();
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS: %0d checks", checks);
