@@ -36,25 +36,25 @@ module dpq_sched_deficit
   logic signed [BALANCE_W-1:0] balance_q[NUM_QUEUES];
 
   // refill credit, the same for every weight in balance units. The quantum is registered before
-  // the multiply because it arrives late from the register file. The credit counts as changing
-  // for two cycles, the one in which it is stale and the one in which a balance above the new
-  // cap is clamped, so that the key tree settles on the clamped balances.
+  // the multiply because it arrives late from the register file, and the credit counts as
+  // changing for the one cycle in which it is stale. A balance above a lowered cap is clamped in
+  // the cycle after, which is marked as an update too, so that the key tree settles on it.
   logic [QUANTUM_W-1:0] quantum_q;
   logic [CREDIT_W-1:0] credit_q;
-  logic credit_stale_q;
   logic credit_changed_q;
+  logic credit_clamp_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quantum_q <= '0;
       credit_q <= '0;
-      credit_stale_q <= 1'b1;
       credit_changed_q <= 1'b1;
+      credit_clamp_q <= 1'b1;
     end else begin
       quantum_q <= quantum;
       credit_q <= CREDIT_W'(quantum_q) * CREDIT_W'(WEIGHT_LCM);
-      credit_stale_q <= quantum != quantum_q;
-      credit_changed_q <= quantum != quantum_q || credit_stale_q;
+      credit_changed_q <= quantum != quantum_q;
+      credit_clamp_q <= credit_changed_q;
     end
   end
 
@@ -193,6 +193,6 @@ module dpq_sched_deficit
 
   assign balance = balance_q;
   assign busy = pending_count_q != '0 || in_flight || credit_changed_q;
-  assign updated = sum_valid_q || refill || credit_changed_q;
+  assign updated = sum_valid_q || refill || credit_changed_q || credit_clamp_q;
 
 endmodule
