@@ -15,4 +15,5 @@ rtl/dpq_sched_deficit_chk.sv
 rtl/dpq_sched_fetch.sv
 rtl/dpq_sched.sv
 rtl/dpq_sched_chk.sv
+dv/formal/dpq_sched_start_chk.sv
 dv/unit/sched/tb_sched.sv
