@@ -49,6 +49,8 @@ module dpq_keccak_chk
   logic             message_taken;
   logic [LEN_W-1:0] beat_total;
   logic             end_event;
+  logic [      1:0] phase_past;
+  logic             squeeze_entered;
 
   assign accept = cmd_valid && cmd_ready;
   assign absorb_fire = absorb_valid && absorb_ready;
@@ -56,6 +58,16 @@ module dpq_keccak_chk
   assign beat_total = out_sent + LEN_W'(squeeze_nbytes);
   assign end_event = (squeeze_fire && squeeze_last) || abort[current_ctx] ||
       (unbounded && squeeze_stop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_past <= PHASE_IDLE;
+    end else begin
+      phase_past <= phase;
+    end
+  end
+
+  assign squeeze_entered = phase == PHASE_SQUEEZE && phase_past != PHASE_SQUEEZE;
 
   // command tracking
   always_ff @(posedge clk) begin
@@ -105,6 +117,9 @@ module dpq_keccak_chk
   a_stop_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase == PHASE_SQUEEZE && unbounded && squeeze_stop |=> done && !squeeze_valid);
+  a_stop_low_at_squeeze :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      squeeze_entered && unbounded |-> !squeeze_stop || abort[current_ctx]);
 
   // absorb side
   a_absorb_busy :

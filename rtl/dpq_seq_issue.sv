@@ -219,12 +219,15 @@ module dpq_seq_issue
   // the sampler holds its stop until its next command, so only a running command's stop counts
   assign kec_stop = smp_stop && stop_armed_q;
 
+  // The stop is taken back as soon as the keccak ends its command on it. The sampler's done can
+  // come many cycles later, after its last writes leave the bank queues, and by then the next
+  // matrix entry's squeeze may have started and would end at once with no output.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stop_armed_q <= 1'b0;
     end else if (smp_cmd.valid && smp_cmd.ready) begin
       stop_armed_q <= 1'b1;
-    end else if (smp_cmd.done) begin
+    end else if (smp_cmd.done || (kec_cmd.done && kec_stop)) begin
       stop_armed_q <= 1'b0;
     end
   end

@@ -24,6 +24,8 @@ WINDOW_BASE = 0x10000
 BUFFER_STRIDE = 0x1000
 FILL = 0xEE
 CFG_WORDS = 48
+# cycles the testbench holds each sampler write in the scratchpad in the slow-drain cases
+SLOW_DRAIN = 24
 
 
 def words(data):
@@ -51,6 +53,7 @@ class Case:
         self.fault_at = 0
         self.pair = 0
         self.steady = False
+        self.drain = 0
         self.memory = bytearray([FILL]) * WINDOW
         self.expected = None
 
@@ -82,6 +85,7 @@ class Case:
         cfg[12] = self.fault_at
         cfg[13] = self.pair
         cfg[14] = int(self.steady)
+        cfg[15] = self.drain
         cfg[16:24] = words(self.slot_data)
         cfg[24:32] = words(self.slot_after)
         cfg[32:32 + len(self.drbg) // 8] = words(self.drbg)
@@ -228,6 +232,12 @@ def build():
     for _ in range(2):
         cases.append(encaps(rng, 768, ctx=0))
         cases.append(encaps(rng, 768, ctx=1, together=True))
+
+    # The sampler's writes drain slowly, so its done comes well after the keccak has ended on its
+    # stop and taken the next matrix entry's command, which must squeeze in full all the same.
+    for case in (keygen(rng, 768), encaps(rng, 1024), decaps(rng, 512, key_slot=True)):
+        case.drain = SLOW_DRAIN
+        cases.append(case)
     return cases
 
 

@@ -43,6 +43,7 @@ module tb_seq;
   logic [NUM_CTX-1:0] scrub_busy;
   logic kec_stop;
   logic [1:0] stream_wr_idle;
+  logic smp_wr_idle;
   logic smp_stop;
   logic drbg_valid;
   logic [DRBG_W-1:0] drbg_data;
@@ -102,7 +103,7 @@ module tb_seq;
       .bytes(smp_bytes.snk),
       .spad(smp_spad.client),
       .squeeze_stop(smp_stop),
-      .spad_wr_idle(stream_wr_idle[0])
+      .spad_wr_idle(smp_wr_idle)
   );
 
   dpq_poly u_poly (
@@ -132,6 +133,23 @@ module tb_seq;
       .scrub_busy(scrub_busy),
       .stream_wr_idle(stream_wr_idle)
   );
+
+  // A slow drain holds the sampler's writes in the scratchpad for drain_cycles after each request,
+  // as a bank port held by another client would, so its done comes that much after its last take.
+  int unsigned drain_cycles;
+  int unsigned drain_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_left <= 0;
+    end else if (smp_spad.wr_valid && smp_spad.wr_ready) begin
+      drain_left <= drain_cycles;
+    end else if (drain_left != 0) begin
+      drain_left <= drain_left - 1;
+    end
+  end
+
+  assign smp_wr_idle = stream_wr_idle[0] && drain_left == 0;
 
   // memory, case configuration and results
   logic [7:0] memory[MEM_BYTES];
@@ -571,6 +589,7 @@ module tb_seq;
     while (!job.ctx_free[ctx]) @(posedge clk);
     drbg_stall_mode = cfg[ctx][10][0];
     steady = cfg[ctx][14][0];
+    drain_cycles = int'(cfg[ctx][15]);
     for (int w = 0; w < int'(cfg[ctx][6]); w++) begin
       drbg_word[drbg_tail%DRBG_WORDS] = cfg[ctx][32+w];
       drbg_tail++;
@@ -636,6 +655,7 @@ module tb_seq;
     drbg_tail = 0;
     drbg_stall_mode = 1'b0;
     steady = 1'b0;
+    drain_cycles = 0;
     for (int p = 0; p < 8; p++) pair_cycles[p] = 0;
     job.valid = 1'b0;
     job.ctx = 1'b0;
