@@ -20,7 +20,7 @@ Scratchpad ports
 
 The polynomial unit's ``dpq_bank_if`` names a bank and a row directly for each of the eight banks. Bank and row come from ``spad_bank`` and ``spad_row`` in the package. Read data is valid ``SPAD_RD_LATENCY`` (2) cycles after ``rd_en``. The polynomial unit is never stalled. ``lock[p]`` is high while an NTT, inverse NTT, add or subtract runs in partition ``p``, and stream units get no port of that partition then. During base-case multiplies the stream units take the ports the polynomial unit leaves free. A write and a read of one row in one cycle return the old value.
 
-The sampler and the codec each have a ``dpq_spad_if``. A request carries a partition, a slot and up to four lanes, each with its own storage address, and the four lanes of one request always fall in distinct banks (the scratchpad asserts this). Storage addresses are the NTT-domain order ``ntt_addr`` for NTT-domain polynomials and the FIPS 203 order otherwise, and the client applies the permutation. Read responses come back in request order with no backpressure, and a client keeps at most eight read requests outstanding. Writes and reads of one port are performed in request order. A write taken by the scratchpad may wait in its bank queue, and ``stream_wr_idle`` (sampler bit 0, codec bit 1) is high while a port has no write waiting. The sampler and the codec take it as ``spad_wr_idle`` and give ``done`` only once every write of the command is in its bank, so the polynomial unit can read the slot as soon as ``done`` is seen.
+The sampler and the codec each have a ``dpq_spad_if``. A request carries a partition, a slot and up to four lanes, each with its own storage address, and the four lanes of one request always fall in distinct banks (the scratchpad asserts this). Storage addresses are the NTT-domain order ``ntt_addr`` for NTT-domain polynomials and the FIPS 203 order otherwise, and the client applies the permutation. Read responses come back in request order with no backpressure, and a client keeps at most eight read requests outstanding. Writes and reads of one port are performed in request order. A write taken by the scratchpad may wait in its bank queue, and ``stream_wr_idle`` (sampler bit 0, codec bit 1) is high while a port has no write waiting. The sampler and the codec take it as ``spad_wr_idle`` and give ``done`` only once every write of the command is in its bank, so the polynomial unit can read the slot as soon as ``done`` is seen. A request on the sampler's port takes an entry in all eight bank queues, and a bank that no lane names gets an empty entry. An empty entry waits for its bank port as a write would and then writes nothing, so the sampler's ``ready`` and ``stream_wr_idle`` follow the times of its requests and not the banks of its coefficients.
 
 Units
 -----
@@ -29,7 +29,7 @@ Units
   Ports: ``cmd`` (``dpq_cmd_if.unit``), ``absorb`` (``dpq_stream_if.snk``), ``squeeze`` (``dpq_stream_if.src``), ``squeeze_stop`` (input). ``cmd.op`` is a ``kec_op_e``. The message arrives on ``absorb`` and ends with ``last``. ``cmd.len`` is the output length in bytes, and the last output beat carries ``last``. With ``len`` zero the unit squeezes until ``squeeze_stop`` is high, withdraws any beat it was offering and ends the command. ``done`` follows the last output beat or the stop. An empty message is one beat with ``last`` high and ``nbytes`` zero, the only beat that may carry no bytes. ``squeeze_stop`` counts only while an unbounded command squeezes: a beat offered in a cycle with the stop high is not transferred, and ``done`` follows one cycle later. The stop must be low again before the next unbounded command squeezes. ``abort`` is registered, so an absorb beat can still be taken in the cycle it rises. The unit takes one command at a time, and the next command's first absorb beat can be taken two cycles after the previous command's last output beat.
 
 ``dpq_sampler``
-  Ports: ``cmd``, ``bytes`` (``dpq_stream_if.snk``, the XOF or PRF output), ``spad`` (``dpq_spad_if.client``, writes only), ``squeeze_stop`` (output), ``spad_wr_idle`` (input). ``SMP_NTT`` runs SampleNTT into ``cmd.slot_a`` of partition ``cmd.ctx`` in NTT-domain order and raises ``squeeze_stop`` once it has 256 coefficients. ``SMP_CBD`` runs SamplePolyCBD with ``cmd.eta`` on exactly ``64 * eta`` bytes and writes FIPS order. ``done`` follows the last write. ``squeeze_stop`` rises the cycle after the 256th coefficient is counted, or after an abort cuts a SampleNTT off, and stays high, with the byte ``ready`` low, until the cycle after the sampler takes its next command.
+  Ports: ``cmd``, ``bytes`` (``dpq_stream_if.snk``, the XOF or PRF output), ``spad`` (``dpq_spad_if.client``, writes only), ``squeeze_stop`` (output), ``spad_wr_idle`` (input). ``SMP_NTT`` runs SampleNTT into ``cmd.slot_a`` of partition ``cmd.ctx`` in NTT-domain order. It makes one write request for every six bytes, with a lane for each accepted candidate up to the 256th and none after it, and it always consumes whole SHAKE128 blocks of 168 bytes (28 requests): it ends with the block in which it finds the 256th coefficient and drops any bytes it has taken of the next block. ``SMP_CBD`` runs SamplePolyCBD with ``cmd.eta`` on exactly ``64 * eta`` bytes and writes FIPS order in 64 requests of four lanes. ``done`` follows the last write. ``squeeze_stop`` rises the cycle after the last request of that block is formed, or after an abort cuts a SampleNTT off, and stays high, with the byte ``ready`` low, until the cycle after the sampler takes its next command.
 
 ``dpq_poly``
   Ports: ``cmd``, ``bank`` (``dpq_bank_if.poly``). ``POLY_NTT`` transforms ``slot_a`` (FIPS order) into ``slot_b`` (NTT-domain order) and leaves ``slot_a`` undefined. ``POLY_INTT`` takes ``slot_a`` (NTT-domain order) into ``slot_b`` (FIPS order), scale included, and leaves ``slot_a`` undefined. ``POLY_BASEMUL`` writes ``slot_a * slot_b`` into ``slot_c``, and ``POLY_BASEMUL_ACC`` adds it to ``slot_c``. The slots of a base-case multiply differ modulo 4 pairwise. ``POLY_ADD`` and ``POLY_SUB`` write ``slot_a + slot_b`` or ``slot_a - slot_b`` into ``slot_c``, and ``slot_a`` and ``slot_b`` differ in bit 2. ``slot_c`` may equal ``slot_a`` or ``slot_b`` for base-case multiply, add and subtract. ``done`` follows the last write.

@@ -15,6 +15,9 @@ module dpq_sampler
   localparam int unsigned WINDOW_LOAD_MAX = WINDOW_BYTES - BEAT_BYTES;
   localparam int unsigned COUNT_W = $clog2(WINDOW_BYTES + 1);
   localparam int unsigned NTT_TAKE = 6;
+  localparam int unsigned SHAKE128_BLOCK_BYTES = 168;
+  localparam int unsigned BLOCK_TAKES = SHAKE128_BLOCK_BYTES / NTT_TAKE;
+  localparam int unsigned BLOCK_TAKE_W = $clog2(BLOCK_TAKES);
   localparam int unsigned CBD2_TAKE = 2;
   localparam int unsigned CBD3_TAKE = 3;
   localparam int unsigned BEATS_W = 5;
@@ -30,7 +33,7 @@ module dpq_sampler
   logic                                   eta3_q;
   logic                                   ctx_q;
   logic [      SLOT_W-1:0]                slot_q;
-  logic                                   full_q;
+  logic                                   ended_q;
   logic                                   cut_q;
   logic                                   stop_q;
   logic                                   done_q;
@@ -38,6 +41,7 @@ module dpq_sampler
   logic                                   done_ctx_q;
   logic [     BEATS_W-1:0]                beats_left_q;
   logic [     INDEX_W-1:0]                index_q;
+  logic [BLOCK_TAKE_W-1:0]                block_take_q;
 
   // byte window
   logic [WINDOW_BYTES-1:0][          7:0] window_q;
@@ -51,6 +55,7 @@ module dpq_sampler
 
   // candidate stage
   logic                                   cand_valid_q;
+  logic                                   cand_block_end_q;
   logic [       LANES-1:0]                cand_ok_q;
   logic [       LANES-1:0][   COEF_W-1:0] cand_value_q;
   logic [       LANES-1:0]                cand_ok_next;
@@ -76,17 +81,18 @@ module dpq_sampler
   logic                                   take;
   logic                                   load_write;
   logic                                   reach_full;
+  logic                                   reach_end;
   logic                                   finish;
 
   assign accept_cmd = cmd.valid && ready_q;
   assign wr_free = !wr_valid_q || spad.wr_ready;
   assign cand_free = !cand_valid_q || wr_free;
-  assign run = busy_q && !full_q && !cut_q;
+  assign run = busy_q && !ended_q && !cut_q;
   assign take_bytes = ntt_q ? COUNT_W'(NTT_TAKE) : (eta3_q ? COUNT_W'(CBD3_TAKE) : COUNT_W'(CBD2_TAKE));
   assign take = run && cand_free && (window_count_q >= take_bytes);
   assign take_now = take ? take_bytes : '0;
   assign load_write = run && cand_valid_q && wr_free;
-  assign finish = busy_q && (full_q || cut_q) && wr_free;
+  assign finish = busy_q && (ended_q || cut_q) && wr_free;
 
   // byte stream
   assign bytes.ready = run && !stop_q && (window_count_q <= COUNT_W'(WINDOW_LOAD_MAX)) &&
@@ -174,6 +180,20 @@ module dpq_sampler
     end
   end
 
+  // takes within the current SHAKE128 block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_take_q <= '0;
+      cand_block_end_q <= 1'b0;
+    end else if (accept_cmd) begin
+      block_take_q <= '0;
+      cand_block_end_q <= 1'b0;
+    end else if (take) begin
+      block_take_q <= (block_take_q == BLOCK_TAKE_W'(BLOCK_TAKES - 1)) ? '0 : block_take_q + 1'b1;
+      cand_block_end_q <= block_take_q == BLOCK_TAKE_W'(BLOCK_TAKES - 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
@@ -181,7 +201,7 @@ module dpq_sampler
       cand_valid_q <= 1'b0;
     end else if (take) begin
       cand_valid_q <= 1'b1;
-    end else if (load_write || full_q || cut_q) begin
+    end else if (load_write || ended_q || cut_q) begin
       cand_valid_q <= 1'b0;
     end
   end
@@ -204,6 +224,10 @@ module dpq_sampler
 
   assign reach_full = index_next >= INDEX_W'(N);
 
+  // SampleNTT runs to the end of the block that completes the polynomial, so that its length
+  // follows the block count alone and not where the 256th coefficient falls in the block
+  assign reach_end  = ntt_q ? (reach_full && cand_block_end_q) : reach_full;
+
   always_ff @(posedge clk) begin
     if (load_write) begin
       wr_en_q   <= lane_en;
@@ -216,7 +240,7 @@ module dpq_sampler
     if (!rst_n) begin
       wr_valid_q <= 1'b0;
     end else if (load_write) begin
-      wr_valid_q <= |lane_en;
+      wr_valid_q <= 1'b1;
     end else if (spad.wr_ready) begin
       wr_valid_q <= 1'b0;
     end
@@ -253,7 +277,7 @@ module dpq_sampler
     if (!rst_n) begin
       busy_q <= 1'b0;
       ready_q <= 1'b0;
-      full_q <= 1'b0;
+      ended_q <= 1'b0;
       cut_q <= 1'b0;
       stop_q <= 1'b0;
       index_q <= '0;
@@ -275,7 +299,7 @@ module dpq_sampler
       if (accept_cmd) begin
         busy_q  <= 1'b1;
         ready_q <= 1'b0;
-        full_q  <= 1'b0;
+        ended_q <= 1'b0;
         cut_q   <= 1'b0;
         stop_q  <= 1'b0;
         index_q <= '0;
@@ -286,12 +310,12 @@ module dpq_sampler
         ready_q <= !busy_q && !done_wait_q && !done_q;
         if (load_write) begin
           index_q <= reach_full ? INDEX_W'(N) : index_next;
-          if (reach_full) begin
-            full_q <= 1'b1;
-            stop_q <= stop_q || ntt_q;
+          if (reach_end) begin
+            ended_q <= 1'b1;
+            stop_q  <= stop_q || ntt_q;
           end
         end
-        if (busy_q && !full_q && cmd.abort[ctx_q]) begin
+        if (busy_q && !ended_q && cmd.abort[ctx_q]) begin
           cut_q  <= 1'b1;
           stop_q <= stop_q || ntt_q;
         end
@@ -299,7 +323,7 @@ module dpq_sampler
     end
   end
 
-  // The stop level is held from the 256th coefficient (or an abort cut) until the next command
+  // The stop level is held from the end of the last block (or an abort cut) until the next command
   // is taken, so the keccak sees it however late it samples it.
   assign squeeze_stop = stop_q;
   assign cmd.ready = ready_q;

@@ -35,6 +35,11 @@ module dpq_sampler_chk
 );
 
   localparam int unsigned BEAT_BYTES = STREAM_W / 8;
+  localparam int unsigned SHAKE128_BLOCK_BYTES = 168;
+  localparam int unsigned NTT_TAKE = 6;
+  localparam int unsigned BLOCK_REQUESTS = SHAKE128_BLOCK_BYTES / NTT_TAKE;
+  localparam int unsigned CBD_REQUESTS = N / LANES;
+  localparam int unsigned REQUEST_COUNT_W = 16;
 
   logic accept;
   logic beat;
@@ -54,6 +59,8 @@ module dpq_sampler_chk
   logic [LANES-1:0] wr_en_q;
   logic [LANES-1:0][SADDR_W-1:0] wr_addr_q;
   logic [LANES-1:0][COEF_W-1:0] wr_data_q;
+  logic cut_seen_q;
+  logic [REQUEST_COUNT_W-1:0] requests_q;
 
   assign accept = cmd_valid && cmd_ready;
   assign beat   = bytes_valid && bytes_ready;
@@ -69,6 +76,21 @@ module dpq_sampler_chk
       pending_ntt_q <= cmd_op == SMP_NTT;
     end else if (cmd_done) begin
       pending_q <= 1'b0;
+    end
+  end
+
+  // write requests of the running command, and whether an abort reached it
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) begin
+      cut_seen_q <= 1'b0;
+      requests_q <= '0;
+    end else begin
+      if (pending_q && cmd_abort[pending_ctx_q]) begin
+        cut_seen_q <= 1'b1;
+      end
+      if (wr_valid && wr_ready) begin
+        requests_q <= requests_q + 1'b1;
+      end
     end
   end
 
@@ -136,8 +158,18 @@ module dpq_sampler_chk
   // scratchpad writes
   write_in_command :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> pending_q && !cmd_done);
-  write_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_en != '0);
+  cbd_write_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !pending_ntt_q |-> wr_en == '1);
+
+  // SampleNTT makes one write request for every six bytes, with or without lanes, and ends on a
+  // SHAKE128 block boundary, so its write traffic and its length follow the block count only
+  ntt_whole_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_done && pending_ntt_q && !cut_seen_q |->
+      requests_q != '0 && requests_q % REQUEST_COUNT_W'(BLOCK_REQUESTS) == '0);
+  cbd_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_done && !pending_ntt_q && !cut_seen_q |-> requests_q == REQUEST_COUNT_W'(CBD_REQUESTS));
   write_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_wait_q |-> wr_valid && wr_part == wr_part_q && wr_slot == wr_slot_q &&
@@ -169,6 +201,8 @@ module dpq_sampler_chk
   cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
   cover_stop :
   cover property (@(posedge clk) disable iff (!rst_n) live_q && !stop_q && squeeze_stop);
+  cover_empty_request :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready && wr_en == '0);
 
 endmodule
 

@@ -30,6 +30,7 @@ module dpq_spad
   logic [CLIENTS-1:0][BANKS-1:0] wr_head_part;
   logic [CLIENTS-1:0][BANKS-1:0][ROW_W-1:0] wr_head_row;
   logic [CLIENTS-1:0][BANKS-1:0][COEF_W-1:0] wr_head_data;
+  logic [CLIENTS-1:0][BANKS-1:0] wr_head_write;
   logic [CLIENTS-1:0][BANKS-1:0] wr_grant;
 
   logic [NUM_CTX-1:0][MACRO_ROW_W-1:0] scrub_row;
@@ -49,8 +50,10 @@ module dpq_spad
   logic [BANKS-1:0] poly_rd_en_q;
   logic poly_rd_part_q;
 
-  // stream clients
-  dpq_spad_client u_sampler (
+  // stream clients, the sampler with uniform writes so that its timing does not follow its data
+  dpq_spad_client #(
+      .UNIFORM_WRITES(1'b1)
+  ) u_sampler (
       .clk           (clk),
       .rst_n         (rst_n),
       .port          (sampler),
@@ -66,11 +69,14 @@ module dpq_spad
       .wr_head_part  (wr_head_part[CLIENT_SAMPLER]),
       .wr_head_row   (wr_head_row[CLIENT_SAMPLER]),
       .wr_head_data  (wr_head_data[CLIENT_SAMPLER]),
+      .wr_head_write (wr_head_write[CLIENT_SAMPLER]),
       .wr_grant      (wr_grant[CLIENT_SAMPLER]),
       .wr_idle       (stream_wr_idle[CLIENT_SAMPLER])
   );
 
-  dpq_spad_client u_codec (
+  dpq_spad_client #(
+      .UNIFORM_WRITES(1'b0)
+  ) u_codec (
       .clk           (clk),
       .rst_n         (rst_n),
       .port          (codec),
@@ -86,6 +92,7 @@ module dpq_spad
       .wr_head_part  (wr_head_part[CLIENT_CODEC]),
       .wr_head_row   (wr_head_row[CLIENT_CODEC]),
       .wr_head_data  (wr_head_data[CLIENT_CODEC]),
+      .wr_head_write (wr_head_write[CLIENT_CODEC]),
       .wr_grant      (wr_grant[CLIENT_CODEC]),
       .wr_idle       (stream_wr_idle[CLIENT_CODEC])
   );
@@ -164,7 +171,9 @@ module dpq_spad
       end
 
       assign bank_rd_en[part][bank] = poly_rd_hit[part][bank] || (|stream_rd_grant[part][bank]);
-      assign bank_wr_en[part][bank] = poly_wr_hit[part][bank] || (|stream_wr_grant[part][bank]);
+      assign bank_wr_en[part][bank] = poly_wr_hit[part][bank]
+          || (stream_wr_grant[part][bank][CLIENT_SAMPLER] && wr_head_write[CLIENT_SAMPLER][bank])
+          || (stream_wr_grant[part][bank][CLIENT_CODEC] && wr_head_write[CLIENT_CODEC][bank]);
 
       always_comb begin
         if (poly_rd_hit[part][bank]) begin

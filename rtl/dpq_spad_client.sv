@@ -1,6 +1,8 @@
 module dpq_spad_client
   import dpq_pkg::*;
-(
+#(
+    parameter logic UNIFORM_WRITES = 1'b0
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
            dpq_spad_if.spad                           port,
@@ -16,6 +18,7 @@ module dpq_spad_client
     output logic            [  BANKS-1:0]             wr_head_part,
     output logic            [  BANKS-1:0][ ROW_W-1:0] wr_head_row,
     output logic            [  BANKS-1:0][COEF_W-1:0] wr_head_data,
+    output logic            [  BANKS-1:0]             wr_head_write,
     input  logic            [  BANKS-1:0]             wr_grant,
     output logic                                      wr_idle
 );
@@ -28,7 +31,7 @@ module dpq_spad_client
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned RETURN_TAG_W = RESPONSE_W + LANE_W;
   localparam int unsigned RD_ENTRY_W = 1 + ROW_W + RETURN_TAG_W;
-  localparam int unsigned WR_ENTRY_W = 1 + ROW_W + COEF_W;
+  localparam int unsigned WR_ENTRY_W = 2 + ROW_W + COEF_W;
 
   logic wr_space;
   logic rd_space;
@@ -71,9 +74,15 @@ module dpq_spad_client
     end
   end
 
+  // with uniform writes every request takes an entry in every bank queue, and the entries with no
+  // lane wait for a port like writes and then write nothing. Queue levels and ready then follow
+  // the request times alone, not the lanes' banks, which depend on the data.
   always_comb begin
     wr_space = !part_busy[port.wr_part];
     rd_space = !part_busy[port.rd_part] && (response_count != RESPONSE_COUNT_W'(RESPONSES));
+    if (UNIFORM_WRITES && (wq_full != '0)) begin
+      wr_space = 1'b0;
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (port.wr_en[lane] && wq_full[wr_lane_bank[lane]]) begin
         wr_space = 1'b0;
@@ -97,10 +106,18 @@ module dpq_spad_client
     wq_push_entry = '0;
     rq_push = '0;
     rq_push_entry = '0;
+    if (UNIFORM_WRITES) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        wq_push[bank] = wr_fire;
+        wq_push_entry[bank] = {port.wr_part, 1'b0, ROW_W'(0), COEF_W'(0)};
+      end
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (port.wr_en[lane]) begin
         wq_push[wr_lane_bank[lane]] = wr_fire;
-        wq_push_entry[wr_lane_bank[lane]] = {port.wr_part, wr_lane_row[lane], port.wr_data[lane]};
+        wq_push_entry[wr_lane_bank[lane]] = {
+          port.wr_part, 1'b1, wr_lane_row[lane], port.wr_data[lane]
+        };
       end
       rq_push[rd_lane_bank[lane]] = rd_fire;
       rq_push_entry[rd_lane_bank[lane]] = {
@@ -153,7 +170,8 @@ module dpq_spad_client
         .full      (rq_full[bank])
     );
 
-    assign {wr_head_part[bank], wr_head_row[bank], wr_head_data[bank]} = wq_head_entry[bank];
+    assign {wr_head_part[bank], wr_head_write[bank], wr_head_row[bank], wr_head_data[bank]} =
+        wq_head_entry[bank];
     assign rd_head_part[bank] = rq_head_entry[bank][RD_ENTRY_W-1];
     assign rd_head_row[bank] = rq_head_entry[bank][RETURN_TAG_W+:ROW_W];
   end

@@ -194,7 +194,7 @@ module fv_spad
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned TAG_W = RESPONSE_W + 2;
   localparam int unsigned RD_ENTRY_W = 1 + ROW_W + TAG_W;
-  localparam int unsigned WR_ENTRY_W = 1 + ROW_W + COEF_W;
+  localparam int unsigned WR_ENTRY_W = 2 + ROW_W + COEF_W;
 
   logic [CLIENTS-1:0][RESPONSE_W-1:0] response_head;
   logic [CLIENTS-1:0][RESPONSE_W-1:0] response_tail;
@@ -340,7 +340,8 @@ module fv_spad
             logic [WR_ENTRY_W-1:0] write;
             write = wq_data[client][bank][wq_head[client][bank]+2'(unsigned'(entry))];
             if (entry < int'(wq_count[client][bank])) begin
-              assert (write[WR_ENTRY_W-1] == secret_part || write[COEF_W-1:0] != secret);
+              assert (!write[WR_ENTRY_W-2] || write[WR_ENTRY_W-1] == secret_part
+                  || write[COEF_W-1:0] != secret);
             end
           end
         end

@@ -4,7 +4,9 @@ Run as ``python3 dv/unit/sampler/gen.py OUTDIR``. Writes
 
 - ``cases.txt``: one case a line, ``op ctx slot eta stream_offset stream_beats
   expect_offset backpressure abort_at reset_at cycle_limit queued_slot name``;
-  a cycle limit of -1 asks for the cycle count of the case before, and a
+  backpressure 0 is none, 1 random stalls on both sides, and 2 a fixed pattern of
+  write stalls counted from the command's take; a cycle limit of -1 asks for the
+  cycle count of the case before, and a
   queued slot other than -1 runs the same command on the same stream again
   into that slot, offered from the cycle after the first is taken
 - ``stream.hex``: the byte streams as 64-bit beats, bytes packed from bit 0
@@ -36,6 +38,8 @@ SEED = 20261220
 
 # cycles allowed beyond the byte rate when nothing stalls
 PIPELINE_SLACK = 12
+# SampleNTT takes six bytes a cycle and always whole SHAKE128 blocks
+BLOCK_TAKES = RATE // 6
 
 
 def sample_ntt_stream(stream):
@@ -82,8 +86,8 @@ class Builder:
     def add_ntt(self, name, ctx, slot, stream, **options):
         coefficients, used = sample_ntt_stream(stream)
         assert mlkem.sample_ntt_stream(stream) == (coefficients, used)
-        if options.get("backpressure", 1) == 0:
-            options["cycle_limit"] = -(-used // 6) + PIPELINE_SLACK
+        if options.get("backpressure", 1) == 0 and not options.get("cycle_limit"):
+            options["cycle_limit"] = BLOCK_TAKES * -(-used // RATE) + PIPELINE_SLACK
         self.add(name, OP_NTT, ctx, slot, 0, stream, storage.to_storage(coefficients, True),
                  **options)
         return used
@@ -159,6 +163,24 @@ def main():
         edge += bytes([first & 0xFF, (first >> 8) | ((second & 0xF) << 4), second >> 4])
     builder.add_ntt("ntt_bound_values", 0, 12, bytes(edge))
     builder.add_ntt("ntt_bound_full_rate", 1, 3, bytes(edge), backpressure=0)
+
+    # Two matrix seeds with the same block count but the 256th coefficient at different places in
+    # their last block take the same cycle count, with no stalls and with a fixed stall pattern. Each
+    # follows a SampleNTT, whose stop delays the source's first beat by a cycle.
+    timing_seeds = {3: {}, 4: {}}
+    for number in range(4096):
+        seed = mlkem.matrix_seed(bytes([0x5C] * 32), number % 64, number // 64)
+        result = mlkem.sample_ntt(seed)
+        if result.blocks in timing_seeds:
+            timing_seeds[result.blocks].setdefault(result.triples, seed)
+    for blocks, by_triples in timing_seeds.items():
+        early, late = min(by_triples), max(by_triples)
+        assert late - early >= 4
+        for backpressure in (0, 2):
+            for turn, triples in enumerate((early, late)):
+                seeded_ntt(builder, f"ntt_time_{blocks}_blocks_{backpressure}_{triples}", 0, 13,
+                           by_triples[triples], backpressure=backpressure,
+                           cycle_limit=-1 if turn else 0)
 
     # SamplePolyCBD for eta 2 and 3
     for eta in (2, 3):

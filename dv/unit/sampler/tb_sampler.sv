@@ -49,11 +49,16 @@ module tb_sampler;
   logic [STREAM_W-1:0] stream_mem[MAX_BEATS];
   logic [COEF_W-1:0] expect_mem[MAX_COEFS];
 
+  int unsigned cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
   // scratchpad model
   logic [COEF_W-1:0] memory[NUM_CTX][SLOTS][N];
   int unsigned write_count[NUM_CTX][SLOTS][N];
   int unsigned ready_percent;
   int unsigned valid_percent;
+  logic ready_pattern;
+  int unsigned take_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -76,7 +81,11 @@ module tb_sampler;
           end
         end
       end
-      spad_if.wr_ready <= ($urandom % 100) < ready_percent;
+      if (ready_pattern) begin
+        spad_if.wr_ready <= (cycle - take_cycle) % 5 != 3;
+      end else begin
+        spad_if.wr_ready <= ($urandom % 100) < ready_percent;
+      end
     end
   end
 
@@ -114,9 +123,7 @@ module tb_sampler;
   assign byte_if.nbytes = STREAM_BYTES_W'(BEAT_BYTES);
 
   // commands
-  int unsigned cycle;
   int unsigned previous_cycles;
-  always @(posedge clk) cycle <= cycle + 1;
 
   task automatic reset_dut();
     rst_n = 1'b0;
@@ -149,8 +156,9 @@ module tb_sampler;
         end
       end
     end
-    ready_percent = backpressure != 0 ? 60 : 100;
-    valid_percent = backpressure != 0 ? 70 : 100;
+    ready_percent = backpressure == 1 ? 60 : 100;
+    valid_percent = backpressure == 1 ? 70 : 100;
+    ready_pattern = backpressure == 2;
     source_base = stream_offset;
     source_period = stream_beats;
     source_count = queued_slot >= 0 ? 2 * stream_beats : stream_beats;
@@ -172,6 +180,7 @@ module tb_sampler;
       if (waited > WATCHDOG) $fatal(1, "%s: command not taken", name);
     end while (!cmd_if.ready);
     start = cycle;
+    take_cycle = cycle;
     #1 cmd_if.valid = 1'b0;
     cmd_if.cmd = '0;
 
@@ -315,6 +324,8 @@ module tb_sampler;
     cycle = 0;
     ready_percent = 100;
     valid_percent = 100;
+    ready_pattern = 1'b0;
+    take_cycle = 0;
     reset_dut();
     cases = 0;
     while ($fgets(
