@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 193,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
+``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 192,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
 
 Every unit is laid out from the same two files. ``syn/constraints.sdc`` sets a 1876 ps clock (533 MHz) with 50 ps of uncertainty, and on every port but the clock a delay of 375 ps (a fifth of the period) for setup and 20 ps for hold. ``syn/config.mk`` holds the layout settings: 40% core utilization (every unit but the scratchpad, below), a halo around the macros of 8 um on the sides that carry their pins and 2 um above and below, pins on every track, hold repaired with 20 ps of margin, and the slow corner WC (0.63 V, 100 C) and fast corner BC (0.77 V, 25 C). Its hooks are ``syn/hold.tcl``, which repairs hold after the clock tree with no cap on buffers, and ``syn/report.tcl``, which writes the figures below after extraction.
 
@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were. The rows of the sampler, the scratchpad and the sequencer's issue logic were measured before their last RTL change (SampleNTT ending with its last SHAKE128 block, sampler writes taking an entry in every bank queue, and the keccak's stop taken back when the keccak ends its command), and those three units have not been laid out again since.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -50,8 +50,8 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,700 cycles          11 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     2 s
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,696 cycles          9 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     5 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========

@@ -7,9 +7,7 @@ Failing tests
 -------------
 
 - ``test:unit.fairness``: the weighted-fairness measurement at the scheduler misses the 5% target for weights 1 and 2, with worst window errors of 14.9% and 7.7%. A weight-1 queue has about 13 jobs in a window of 1,000 records, so one job more or less moves its share by several percent (the floor is worked out in the specification's Scheduling section).
-- ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,880 to 2,883 cycles at ML-KEM-512, 4,550 to 4,552 at ML-KEM-768, 6,424 to 6,427 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
-- ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
-- ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
+- ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 13.28% and 6.37% (``make perf``).
 
 Failing proofs
 --------------
@@ -21,8 +19,7 @@ Missed targets
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
 - A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 17.3% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its balance, after at most one job of each queue out of debt, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
-- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.01% for weight 1 and 5.70% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.24% or less.
-- The cycle count of KeyGen and Encaps depends on the matrix seed rho beyond the number of SHAKE128 blocks that SampleNTT takes, by up to 3 cycles on an idle engine (``make test``, tests ``top.ct_keygen`` and ``top.ct_encaps_ek``). The specification's Timing and secrets section allows only the block count. The same seed differences appear in KeyGen, where sigma is secret, and in Encaps, where only rho and the public t are shared with that KeyGen, so the extra dependence is on public data and no secret was seen to change a count. A change that ended SampleNTT at the close of its last block and gave the sampler's writes a fixed bank-queue pattern made these counts equal, but with it the whole-engine fairness run (``make perf``, ``perf.fairness``) stopped completing records at about 6.2 million cycles, so it was taken out. The cause of that hang was not found.
+- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 13.28% for weight 1 and 6.37% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.25% or less.
 
 Not yet built
 -------------

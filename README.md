@@ -75,32 +75,31 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| ML-KEM-768 Encaps latency | 5,105 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
-| ML-KEM-768 Decaps latency, key in memory | 7,716 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
-| ML-KEM-768 Decaps latency, key in a slot | 10,506 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
-| sustained ML-KEM-768 Encaps, all queues backlogged | 4,047 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
-| sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,076 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
-| synthesis of the default build at 533 MHz, slow corner | 193,299 cells, 36 macros, 7 ps of slack by the synthesis estimate of the layout | met | `make synth` |
-| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,700 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
-| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` |
+| ML-KEM-768 Encaps latency | 5,137 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
+| ML-KEM-768 Decaps latency, key in memory | 7,748 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
+| ML-KEM-768 Decaps latency, key in a slot | 10,652 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged | 4,121 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
+| sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,119 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
+| synthesis of the default build at 533 MHz, slow corner | 192,424 cells, 36 macros, 56 ps of slack by the synthesis estimate of the layout | met | `make synth` |
+| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,696 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
+| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL, the sampler, scratchpad and sequencer issue logic before their last RTL change | every unit routed, clean, met and proved equal | `make pnr` |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
-| fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 15.01% (weight 1), 5.70% (2), 4.24% (3), 3.78% to 1.82% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
+| fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 13.28% (weight 1), 6.37% (2), 4.25% (3), 3.22% to 1.85% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
 | Decaps cycle count, valid against tampered ciphertext | equal at ML-KEM-768 (key in memory and in a slot) and ML-KEM-1024 (key in a slot), measured at the sequencer | equal | `make test` (`unit.seq`) |
 | Decaps cycle count at the ports, valid against tampered ciphertexts and other secret inputs | equal at all three parameter sets, key in memory and in a slot (table below) | equal | `make test` (`top.ct_decaps`, `top.ct_decaps_slot`) |
 | line and branch coverage of the RTL | 99.1% of lines, 98.2% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
-Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time and the secret inputs changed while the matrix seed rho stays fixed. Every count of a row and parameter set was equal, except where the row says otherwise.
+Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
-| KeyGen, key to memory | three z with one d | 2,881 | 4,550 | 6,427 | `make test` (`top.ct_keygen`) |
-| KeyGen, key to a slot | two z with one d | 2,569 | 4,080 | 5,798 | `make test` (`top.ct_decaps_slot`) |
-| Encaps | four m with one ek | 3,452 | 5,105 | 7,014 | `make test` (`top.ct_encaps`) |
-| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,392 | 7,716 | 10,305 | `make test` (`top.ct_decaps`) |
-| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 6,931 | 10,506 | 15,064 | `make test` (`top.ct_decaps_slot`) |
+| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,915 | 4,592 | 6,488 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,600 | 4,120 | 5,860 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps`) |
+| Encaps | one m with the ek of the three d of the KeyGen row | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps_ek`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,416 | 7,748 | 10,344 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,034 | 10,652 | 15,164 | `make test` (`top.ct_decaps_slot`) |
 
-KeyGen seeds d of different rho whose matrices take the same SHAKE128 blocks entry by entry, and Encaps with the public keys of those seeds, give counts up to 3 cycles apart (`top.ct_keygen`, `top.ct_encaps_ek`). This follows rho, which is public, but the specification allows only the block count.
-
-The fairness target is missed for weights 1 and 2, and the KeyGen and Encaps counts follow the public matrix seed by up to 3 cycles. These, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The fairness target is missed for weights 1 and 2. This, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
