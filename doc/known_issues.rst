@@ -37,6 +37,7 @@ Weaknesses
 - The start-bound proof assumes that the scheduler's key tree names an eligible queue whenever it decides. Simulation checks this (``a_grant_eligible``, ``a_largest_key``), the proof does not.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
+- A sampler whose ``done`` comes more than about six cycles after its stop, while the keccak already runs the next matrix entry, is reached in ``make test`` by the sequencer testbench's slow-drain cases, where the testbench holds the sampler's writes in the scratchpad for 24 cycles. No top-level test of ``make test`` was built to reach it. Before the keccak's stop was taken back at the end of its command, ``perf.fairness`` reached it and hung.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
