@@ -41,6 +41,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 endif
 
+# The DMA read engine's two register files are the scratchpad's macro. Placed by the macro
+# placer, one had a metal 5 track over its pins and left hundreds of router violations there.
+# Place them by hand at the sides of the core, pins facing the cells and between metal 5 tracks.
+ifeq ($(DESIGN_NAME),dpq_dma_rd)
+export MACRO_PLACEMENT_TCL = $(syn_dir)dma_rd_macros.tcl
+export POST_DETAIL_ROUTE_TCL = $(syn_dir)route_repair.tcl
+endif
+
 # hold is repaired with some margin at the fast corner, with no cap on buffers after the clock tree
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(syn_dir)hold.tcl

@@ -1,7 +1,7 @@
 # reroute the nets that the router left with violations
 #
-# At the scratchpad's register files, pins level with the end of a macro power strap can be
-# left with a spacing fault or a short after the last iteration. Rip up the signal nets named
+# At the register files of the scratchpad and the DMA read engine, pins level with the end of a
+# macro power strap can be left with a spacing fault or a short after the last iteration. Rip up the signal nets named
 # by the router's markers, route them again within their guides, and repeat a few times.
 
 set repair_rounds 3
