@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The scratchpad's settings leave every other unit's as they were.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The settings of the scratchpad and the DMA read engine leave every other unit's as they were.
 
 =============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -34,9 +34,15 @@ dpq_seq_issue  3428               12349           0       yes               0   
 
 The scheduler's first layout after its grant order changed missed setup at the slow corner by 17 ps, on a path from the ``quantum`` port through the refill credit's multiply and compare. The quantum is now registered before the multiply, and the row above is the run after that change.
 
-The scratchpad (``dpq_spad``) is the one unit with settings of its own, kept in the same ``syn/config.mk`` under its name. Its 32 register files (``fakeregfile_128x64``, 8.36 by 33.6 um) have every signal pin on metal 4 along one long edge, three tracks apart, and about half of the pins end 24 nm short of the end of one of the macro's own metal 4 power straps. Placed by the macro placer, these pins ended with 3,150 router violations. The unit is therefore laid out on a fixed die of 197 by 166 um, with its ports on the top and bottom edges only, and ``syn/spad_macros.tcl`` places the macros in four channels of cells, one for each half of a partition's banks. Each channel has a column of four macros turned MY on its left and a column of four in R0 on its right, so that every pin edge faces the cells, and the two macros of a bank face each other across the channel. Every macro is placed with its pins on metal 4 tracks and halfway between two metal 5 tracks. With a metal 5 track over the pins the router drops its vias onto them, within spacing of the strap ends, and in a trial of the first two router iterations that arrangement left some 4,200 spacing violations on metal 4 against some 2,000 in this one.
+Two units have settings of their own, kept in the same ``syn/config.mk`` under their names: the scratchpad (``dpq_spad``) and the DMA read engine (``dpq_dma_rd``). Both hold register files (``fakeregfile_128x64``, 8.36 by 33.6 um), which have every signal pin on metal 4 along one long edge, three tracks apart. The pins end 24 nm short of the macro's own metal 4 power straps, and 52 of the 210 lie level with the end of one. In both units a script places every register file with its pin edge facing the cells and its pins on metal 4 tracks, halfway between two metal 5 tracks. With a metal 5 track over the pins the router drops its vias onto them, within spacing of the strap ends.
 
-The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing, rips up the signal nets that its markers still name and routes them again, up to three times. In the run of the table the router left violations on four nets at register-file pins, and one round of repair removed them.
+Placed by the macro placer, the scratchpad's 32 register files ended with 3,150 router violations. The unit is therefore laid out on a fixed die of 197 by 166 um, with its ports on the top and bottom edges only, and ``syn/spad_macros.tcl`` places the macros in four channels of cells, one for each half of a partition's banks. Each channel has a column of four macros turned MY on its left and a column of four in R0 on its right, so that every pin edge faces the cells, and the two macros of a bank face each other across the channel. In a trial of the first two router iterations, pins under metal 5 tracks left some 4,200 spacing violations on metal 4 against some 2,000 with the pins between them.
+
+The DMA read engine keeps the floorplan of the other units. The macro placer had put the two register files of its read buffer face to face across a channel, and it left one of them with a metal 5 track 2 nm from the middle of its pins. The unit had routed clean with the macro placer, but after one reset term was added (12,841 to 12,810 synthesized cells) ``make pnr`` ended with 333 router violations, every one at the pins of that macro, on which the router had put 120 vias. ``syn/dma_rd_macros.tcl`` places the first column of the buffer turned MY at the left side of the core and the second in R0 at the right side, about 1 um in from the core's edge and halfway up, so that both pin edges face the cells between them. The macro placer makes no halo for macros that are placed this way, so the script adds the halo of ``MACRO_PLACE_HALO`` (8 um on the pin side, 2 um above and below) as a soft blockage.
+
+The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing in both units, rips up the signal nets that its markers still name and routes them again, up to three times. In the scratchpad's run of the table the router left violations on four nets at register-file pins, and one round of repair removed them. In ``make pnr-dpq_dma_rd`` the router's count was still 195 to 266 from its third to its sixth iteration and fell to zero in its last rounds, with no repair. A rerun of that routing step with a report after each iteration put nearly all of those violations on metal 4, between the pins of both macros and the strap ends. In a trial of the same unit at 38% utilization the router left three violations, and one round of repair removed them. The repair is meant for a few nets and does not mend a bad placement. Run by hand on the routed layout of ``make pnr`` with 333 violations, its three rounds left 359.
+
+The key store (``dpq_keystore``) keeps the macro placer for its two ``fakeram7_64x256`` macros, whose pins lie otherwise. Each pin is 36 nm long and ends 60 nm short of the macro's metal 4 straps, and the macro's metal 4 obstruction covers the whole macro, where the register file's leaves open the gap between the pins and the straps. In the last run of ``make pnr`` one of the two had a metal 5 track over its pins, and the router put no via on any of them. A rerun of that run's routing step with a report after each iteration found the early violations near the macros between signal wires in front of the pins, and none at a strap.
 
 The issue logic is small for its interface: 2,814 pins around 3,428 cells, on a die whose edge has 3,212 pin places at 40% utilization. Its ports therefore carry only the signals that its logic reads or drives, and the pass-through wiring between the contexts, the stream routers and the DMA engines stays in ``dpq_seq``. With the whole unit interfaces passed through it had 5,179 pins, and pin placement failed.
 

@@ -44,7 +44,8 @@ Weaknesses
 - The scheduler checker's ``a_largest_key`` compares the grant with the key registers of the key tree itself, so no checker compares a key with the specification's formula. The estimate used for a head that will be refused (``unit.sched_spec``) was found by reading the RTL.
 - A change of ``P_QUANTUM`` marks the deficits as updated in the cycle after the new quantum arrives, but a balance above the new cap is clamped two cycles later, so the settle count of the key tree can end one cycle before the clamped balance has passed through the tree. A grant in that cycle would follow the keys from before the clamp. This rests on reading the RTL, and no test lowers the quantum under positive balances at the scheduler.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
-- The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
+- The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract ends its signal pins 24 nm short of its own metal 4 power straps, and puts 52 of its 210 level with the end of one, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
+- The DMA read engine's layout rests on the router's last rounds in the same way. With its register files placed by hand, seven runs closed: ``make pnr-dpq_dma_rd``, the same with another router seed, the RTL from before its last reset term with two router seeds, and trials at 38%, 41% and 43% utilization (the last with 0.62 placement density). In every one the router still had 99 to 312 violations from its third to its fifth iteration, nearly all at the register-file pins in the one run that was examined, before the count fell to zero. The trial at 38% needed one round of ``syn/route_repair.tcl`` for three violations, and the others needed none. The repair does not mend a run that ends with hundreds of violations, and how near a run comes to that is not known.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
