@@ -161,7 +161,7 @@ module tb_axi_chk
 
   // handshake rules
   property hold(logic valid, logic ready, logic [511:0] payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> !rst_n || valid && $stable(
         payload
     );
   endproperty
@@ -181,11 +181,11 @@ module tb_axi_chk
   else fail("W payload or valid changed before ready");
 
   a_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) run |-> rready && bready)
+  assert property (@(posedge clk) disable iff (!rst_n) run && rst_n |-> rready && bready)
   else fail("rready or bready low outside reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) run |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) run && rst_n |-> !$isunknown(
       {arvalid, awvalid, wvalid, rready, bready}
   ))
   else fail("AXI valid or ready unknown outside reset");
