@@ -315,6 +315,26 @@ module tb_top
     end
   end
 
+  // irq lines for the trace checker, at every change and when the trace opens
+  logic [NUM_QUEUES-1:0] irq_traced;
+  bit irq_tracing = 1'b0;
+  always @(posedge clk) begin
+    if (trace_fd == 0) begin
+      irq_tracing <= 1'b0;
+    end else if (!irq_tracing || irq !== irq_traced) begin
+      trace($sformatf("IRQ %h", irq));
+      irq_traced  <= irq;
+      irq_tracing <= 1'b1;
+    end
+  end
+
+  // reset edges for the trace checker
+  logic rst_n_traced = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n !== rst_n_traced) trace($sformatf("RESET %0d", !rst_n));
+    rst_n_traced <= rst_n;
+  end
+
   // last cycle a job context of each queue issued a read or a write
   longint unsigned last_active[MAX_QUEUES];
   always @(posedge clk) begin
