@@ -10,6 +10,19 @@ Failing tests
 - ``test:top.ct_keygen``: KeyGen seeds d whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart (2,880 to 2,883 cycles at ML-KEM-512, 4,550 to 4,552 at ML-KEM-768, 6,424 to 6,427 at ML-KEM-1024), so the count depends on the matrix seed beyond its block count. Changing z alone leaves it unchanged.
 - ``test:top.ct_encaps_ek``: Encaps with one m and public keys whose matrices take the same SHAKE128 blocks entry by entry give counts up to 3 cycles apart, with the same differences between seeds as ``top.ct_keygen``, so the extra dependence is on the public rho.
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.01% and 5.70% (``make perf``).
+- ``test:top.random_wide_7_w64``: a descriptor fetch that gets DECERR while its queue is force-disabled does not halt the queue. In the run after the engine reset, queue 15 issued the fetch of its descriptor 2 at cycle 328,096, into a one-shot DECERR, and ``P_FORCE_DISABLE`` bit 15 was written at cycles 328,100 to 328,104, while the fetch was outstanding, and cleared at cycle 328,327. The specification's Errors section makes an error on a descriptor fetch a halt with code 1, and a fetch in progress at a disable completes, so the queue should halt. ``Q_STATUS`` read ``0xA`` and then ``0x8`` while disabled and never showed ``HALTED``, the queue fetched descriptor 2 again at cycle 328,338 and wrote its record with ``OK``, and the restart gave up after 300,000 cycles.
+- ``test:top.random_wide_1``: the scheduler checker's ``a_pointer_needs_context``, the Keccak checker's ``a_squeeze_hold`` and the scratchpad checker's ``assert_wr_held`` (client 0) fail at an engine reset of one cycle in mid-traffic (``rst_n`` low for one clock edge, at cycle 567,154). The specification's Reset section sets no shortest reset, and every check of the ports and of the trace before and after the reset passes. The checkers were not read. The testbench's own AXI checker failed in the same way, because it judged the cycle by the level of ``rst_n`` after the edge, which a one-cycle reset has already raised, so the design's checkers may have the same fault. Of the 13 wide seeds with a one-cycle reset, 12 trip one or more of these assertions or the sampler checker's ``source_holds``, and none of the 24 with resets of 5 or 16 cycles does.
+- ``test:top.random_wide_2``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 270,405), as in ``top.random_wide_1``.
+- ``test:top.random_wide_4_q32``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 412,920), as in ``top.random_wide_1``.
+- ``test:top.random_wide_6_s128``: the three assertions of ``top.random_wide_1`` fail at a one-cycle reset (cycle 305,311).
+- ``test:top.random_wide_13``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 357,891), in ``make regress``.
+- ``test:top.random_wide_17``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 413,750), in ``make regress``.
+- ``test:top.random_wide_19``: ``assert_wr_held`` fails at a one-cycle reset (cycle 335,530), in ``make regress``.
+- ``test:top.random_wide_21``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 372,004), in ``make regress``.
+- ``test:top.random_wide_27``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 311,993), in ``make regress``. The checker also reports queue 15 fetching its descriptor 0 at cycle 7,860, 72 cycles after ``P_FORCE_DISABLE`` bit 15 was written. Eight reads were outstanding from before the disable until cycle 7,857, the fetch went out as soon as one ended, and the descriptor was not dispatched before the queue was enabled again, so the fetch may have been in progress at the disable, which the specification allows. The checker cannot see when a fetch starts inside the engine and allows 32 cycles.
+- ``test:top.random_wide_30_q4``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 313,309), in ``make regress``.
+- ``test:top.random_wide_32_s16``: the assertions of ``top.random_wide_1``, for scratchpad clients 0 and 1, and ``source_holds`` fail at a one-cycle reset (cycle 507,456), in ``make regress``.
+- ``test:top.random_wide_36_q32``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 374,776), in ``make regress``.
 
 Failing proofs
 --------------
@@ -41,9 +54,11 @@ Weaknesses
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract puts about half of its signal pins 24 nm from the end of one of its own metal 4 power straps, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
-- The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts and at the end, and it does not watch the ``irq`` lines or reset the engine.
+- The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers, except the ek of a dropped KeyGen to a slot that wrote all of it. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts, after an engine reset and at the end. Only the ``random_wide`` seeds watch the ``irq`` lines and reset the engine, and they reset it once, with jobs of a few queues in flight but no halt, disable or slot command under way.
+- The ``irq`` check allows 8 cycles from a record's write response, a halt or a register write's response to the line, because the specification gives no such delay. The error bit of a halt may be set anywhere from the error response to the first ``Q_STATUS`` read that shows the halt, and a window of more than 12 interrupt events, which only such a halt makes, is checked without the order of its events.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
-- The random test halts only queues that own no key slot, so a halt never drops a KeyGen commit or a Decaps from a slot, and it never disables and halts one queue in the same phase.
+- The seeds ``random_N`` halt only queues that own no key slot and never disable and halt one queue in the same phase. The ``random_wide`` seeds do both, and the checker takes a KeyGen to a slot that a halt drops after it wrote its whole ek as committed or not, because the trace does not show whether its last step was reached.
+- The random test's checker takes a descriptor fetch that reaches the bus more than 32 cycles after a disable's register write as a fetch of a disabled queue. A fetch that waits for one of the eight read slots may have started before the disable, which the specification allows, and the ports do not show when it started (``top.random_wide_27``).
 - The random test bounds the DRBG words taken by jobs that failed by the demand of those jobs, and does not attribute each such partial run to its job.
 - Verilator merges the instances of a cover property written inside a generate loop into one coverage point, so ``make coverage`` would count such a cover as reached when any one instance is. No checker has one now. The sequencer's checker writes out each unit and context for this reason.
 - The equivalence checks of the routed registers, completion unit, DMA engines, scheduler and sequencer context treat the RTL's unknown values (an array index that can run past the end) as any value.

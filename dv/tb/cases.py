@@ -1968,11 +1968,13 @@ def main():
     if not set_build(sys.argv[3:]):
         return 2
     base = test[: -len(VARIANT_SUFFIX)] if test.endswith(VARIANT_SUFFIX) else test
-    # random_N is the constrained-random test with seed N
-    if re.fullmatch(r"random_\d+", base):
+    # random_N is the constrained-random test with seed N, random_wide_N the same with irq checks,
+    # halts of slot owners, a disable and a halt of one queue in a phase, and an engine reset
+    match = re.fullmatch(r"random_(wide_)?(\d+)", base)
+    if match:
         import randtest
         build = dict(NUM_QUEUES=NUM_QUEUES, NUM_KEY_SLOTS=NUM_KEY_SLOTS, AXI_DATA_WIDTH=AXI_DATA_WIDTH)
-        TESTS[base] = lambda s, t: randtest.write(s, int(base[len("random_"):]), build)
+        TESTS[base] = lambda s, t: randtest.write(s, int(match.group(2)), build, bool(match.group(1)))
     if base not in TESTS:
         print(f"cases.py: no test named {test}", file=sys.stderr)
         return 2

@@ -18,14 +18,23 @@ from randtest import FILL, PRIV_PAGE  # noqa: E402
 MEET_CYCLES = 32
 # the specification's bound on an abort, apart from the wait for outstanding AXI responses
 ABORT_CYCLES = 2000
+# the specification gives no delay from a record's OKAY, a halt or a register write to its
+# IRQ_STATUS bit and irq line, so the checker allows this many cycles
+IRQ_CYCLES = 8
+# a window with more interrupt events than this is checked without their order
+IRQ_ORDERED_EVENTS = 12
 SITES = ("read", "write", "fetch", "record")
 RESP_NAMES = {2: "SLVERR", 3: "DECERR"}
 OPS = {Opcode.KEYGEN: "keygen", Opcode.ENCAPS: "encaps", Opcode.DECAPS: "decaps"}
 SIZE_OF = {0: 512, 1: 768, 2: 1024}
 PAGE = 0x1000
 Q_CTRL, Q_STATUS, Q_CPL_INDEX, Q_RESTART = 0x014, 0x024, 0x020, 0x028
-Q_HEAD, Q_IRQ_STATUS, Q_DOORBELL = 0x01C, 0x02C, 0x018
+Q_HEAD, Q_IRQ_STATUS, Q_DOORBELL, Q_IRQ_ENABLE = 0x01C, 0x02C, 0x018, 0x030
 P_FORCE_DISABLE, P_SLOT_CMD, P_SLOT_INFO = 0x008, 0x00C, 0x400
+P_QUANTUM, P_WEIGHT = 0x004, 0x100
+# queue registers that read zero after a reset
+QUEUE_RESET = (0x000, 0x008, 0x010, Q_CTRL, Q_DOORBELL, Q_HEAD, Q_CPL_INDEX, Q_STATUS, Q_IRQ_STATUS,
+               Q_IRQ_ENABLE)
 
 
 def cover_points():
@@ -43,9 +52,8 @@ def cover_points():
 
 
 class Checker:
-    def __init__(self, casedir):
-        self.dir = pathlib.Path(casedir)
-        self.plan = json.loads((self.dir / "plan.json").read_text())
+    def __init__(self, plan, lines):
+        self.plan = plan
         self.build = self.plan["build"]
         self.slots = self.build["NUM_KEY_SLOTS"]
         self.errors = []
@@ -59,7 +67,8 @@ class Checker:
                 job["params"] = engine.PSET_PARAMS.get(job["desc"].pset) if job["desc"].pset < 3 else None
                 self.jobs[(int(queue), entry["seq"])] = job
         self.faults = self.plan["faults"]
-        self.read_trace()
+        self.dropped = []
+        self.read_trace(lines)
 
     def fail(self, text):
         self.errors.append(text)
@@ -73,9 +82,10 @@ class Checker:
 
     # trace
 
-    def read_trace(self):
+    def read_trace(self, lines):
         self.reads, self.writes, self.drbg, self.lite, self.responses = [], [], [], [], []
-        for line in (self.dir / "trace.txt").read_text().splitlines():
+        self.irq, self.end = [], 0
+        for line in lines:
             words = line.split()
             cycle, kind = int(words[0]), words[1]
             if kind == "AR":
@@ -90,6 +100,11 @@ class Checker:
                 self.responses.append((cycle, int(words[2])))
             elif kind == "DRBG":
                 self.drbg.append((cycle, int(words[2], 16)))
+            elif kind == "IRQ":
+                self.irq.append((cycle, int(words[2], 16)))
+            elif kind == "RESET":
+                # the edges split the trace before a checker is made
+                pass
             elif kind == "LITE":
                 self.lite.append(dict(cycle=cycle, start=int(words[2]), write=words[3] == "W",
                                       addr=int(words[4], 16), prot=int(words[5]),
@@ -97,6 +112,7 @@ class Checker:
                                       data=int(words[8], 16)))
             else:
                 self.fail(f"trace line not read: {line}")
+            self.end = max(self.end, cycle)
         self.drbg_bytes = b"".join(w.to_bytes(8, "little") for _, w in self.drbg)
         self.claimed = [None] * len(self.drbg)
 
@@ -217,9 +233,34 @@ class Checker:
                 self.cover[f"status {Status(record.status).name}"] += 1
             self.order.append(job)
         for key, job in self.jobs.items():
-            self.check("record" in job, f"queue {key[0]} descriptor {key[1]} has no record")
+            # jobs posted just before an engine reset may be lost with it
+            if not job.get("cut"):
+                self.check("record" in job, f"queue {key[0]} descriptor {key[1]} has no record")
 
     # the job's own windows
+
+    def final_run(self, job):
+        """A job's traffic from its last fetch on is its final run; traffic before it belongs to
+        runs that a halt dropped, after which the restart fetched the descriptor again."""
+        start = job["fetch"] or 0
+        job["all_reads"], job["all_writes"] = job["reads"], job["writes"]
+        job["reads"] = [r for r in job["all_reads"] if r["cycle"] > start]
+        job["writes"] = [w for w in job["all_writes"] if w["aw"] > start]
+
+    def dropped_runs(self, job):
+        """Runs of a job cut off by a halt, each from an earlier fetch of its descriptor to the
+        next one."""
+        fetches = sorted(job.get("fetches", []))
+        runs = []
+        for fetch, refetch in zip(fetches, fetches[1:]):
+            if refetch > (job["fetch"] or 0):
+                break
+            reads = [r for r in job["all_reads"] if fetch < r["cycle"] <= refetch]
+            writes = [w for w in job["all_writes"] if fetch < w["aw"] <= refetch]
+            if reads or writes:
+                runs.append(dict(job, fetch=fetch, record_cycle=refetch, reads=reads, writes=writes,
+                                 runs=[], dropped=True))
+        return runs
 
     def activity(self, job):
         cycles = [r["cycle"] for r in job["reads"]] + [w["aw"] for w in job["writes"]]
@@ -427,17 +468,40 @@ class Checker:
             for command in binds:
                 owners.append((command["queue"] if command["bind"] else owners[-1][0], command["bind"]))
             states = {i: {zero} for i in range(len(binds) + 1)}
-            jobs = sorted((j for j in self.order if j["desc"].key_slot and j["desc"].slot == slot
-                           and not engine.descriptor_problems(j["desc"], self.slots)),
-                          key=lambda j: j["fetch"] or 0)
-            for job in jobs:
+            jobs = [j for j in self.order if j["desc"].key_slot and j["desc"].slot == slot
+                    and not engine.descriptor_problems(j["desc"], self.slots)]
+            jobs += [run for j in jobs for run in self.dropped_runs(j)]
+            for job in sorted(jobs, key=lambda j: j["fetch"] or 0):
                 first = sum(1 for b in binds if b["end"] is not None and b["end"] < (job["fetch"] or 0))
                 last = sum(1 for b in binds if b["start"] < job["record_cycle"])
                 # the slot check comes before the job's first transfer
                 active = self.activity(job)
                 checked = last if active is None else sum(1 for b in binds if b["start"] < active)
-                self.slot_job(job, owners, states, first, max(first, last), max(first, min(last, checked)))
+                if job.get("dropped"):
+                    self.dropped_slot_run(job, owners, states, first, max(first, min(last, checked)))
+                else:
+                    self.slot_job(job, owners, states, first, max(first, last), max(first, min(last, checked)))
             self.slot_state(slot, binds, owners, states)
+
+    def dropped_slot_run(self, run, owners, states, first, checked):
+        """A halt aborts a KeyGen to a slot at any point, so a run that wrote all of its ek may
+        have committed its seed as its last step, or not. A dropped Decaps leaves the slot as it
+        was."""
+        self.dropped.append(run)
+        if run["desc"].opcode != Opcode.KEYGEN or not self.written(run):
+            return
+        buffer = next(b for b in run["buffers"] if b.name == "ek")
+        ek = self.memory_at(getattr(run["desc"], buffer.field), buffer.length, run["record_cycle"])
+        k = bytes([run["params"].k])
+        seed = self.claim(run, 8, lambda data: mlkem.hash_g(data[:32] + k)[0] == ek[-32:])
+        name = f"queue {run['queue']} descriptor {run['seq']} run from cycle {run['fetch']}"
+        if not self.check(seed is not None, f"{name}, dropped by a halt: its ek matches no DRBG run"):
+            return
+        want, _ = mlkem.keygen_internal(run["params"], seed[:32], seed[32:])
+        self.check(ek == want, f"{name}, dropped by a halt: ek differs from the model's")
+        for check_at in range(first, checked + 1):
+            if owners[check_at][1] and owners[check_at][0] == run["queue"]:
+                states[check_at].add((True, seed))
 
     def slot_job(self, job, owners, states, first, last, checked):
         queue, status = job["queue"], Status(job["record"].status)
@@ -542,6 +606,7 @@ class Checker:
         return False
 
     def halts(self):
+        self.halt_seen = {q: [] for q in self.rings}
         for site, queue, seq, entry in self.halt_hits:
             self.cover[f"fault {site} {RESP_NAMES.get(entry['resp'], 'other')}"] += 1
             planned = [f for f in self.faults if f["site"] == site and f["queue"] == queue]
@@ -552,6 +617,7 @@ class Checker:
                       and a["start"] > entry["cycle"] and a["data"] & 4]
             restart = [a for a in self.lite if a["write"] and a["addr"] == page + Q_RESTART
                        and a["start"] > entry["cycle"]]
+            self.halt_seen[queue].append((entry["cycle"], status[0]["cycle"] if status else self.end))
             if not self.check(status and restart, f"queue {queue}: no halt seen after the {site} error"):
                 continue
             value = status[0]["data"]
@@ -569,6 +635,161 @@ class Checker:
                 self.check(any(h[0] == fault["site"] and h[1] == fault["queue"] for h in self.halt_hits),
                            f"queue {fault['queue']}: the {fault['site']} fault at {fault['lo']:#x} was never hit")
 
+    # interrupts
+
+    def irq_events(self, queue):
+        """(lo, hi, kind, bits) of every change of the queue's IRQ_STATUS or IRQ_ENABLE: the
+        change lands in the window and its irq level follows within IRQ_CYCLES."""
+        events = []
+        for write in self.writes:
+            if write["id"] == 3 and write["queue"] == queue and not write["resp"]:
+                events.append((write["cycle"], write["cycle"] + IRQ_CYCLES, "set", 1))
+        for hit, seen in self.halt_seen[queue]:
+            events.append((hit, seen + IRQ_CYCLES, "set", 2))
+        page = queue * PAGE
+        for access in self.lite:
+            if access["write"] and not access["resp"] and access["addr"] == page + Q_IRQ_STATUS:
+                events.append((access["start"], access["cycle"] + IRQ_CYCLES, "clear", access["value"] & 3))
+            elif access["write"] and not access["resp"] and access["addr"] == page + Q_IRQ_ENABLE:
+                events.append((access["start"], access["cycle"] + IRQ_CYCLES, "enable", access["value"] & 3))
+        return sorted(events)
+
+    @staticmethod
+    def irq_apply(state, event):
+        status, enable = state
+        if event[2] == "set":
+            return status | event[3], enable
+        if event[2] == "clear":
+            return status & ~event[3], enable
+        return status, event[3]
+
+    @staticmethod
+    def irq_level(state):
+        return int(bool(state[0] & state[1]))
+
+    def irq_cluster(self, events, states):
+        """States after events whose windows overlap, in every order the windows allow, with
+        every state passed on the way and the level changes that some order makes. A set and a
+        clear of one bit in the same cycle leave it set, which the order clear-then-set gives."""
+        passed, changes, final = set(states), set(), set()
+        if len(events) > IRQ_ORDERED_EVENTS:
+            frontier = list(states)
+            while frontier:
+                state = frontier.pop()
+                for event in events:
+                    new = self.irq_apply(state, event)
+                    if self.irq_level(new) != self.irq_level(state):
+                        changes.add(self.irq_level(new))
+                    if new not in passed:
+                        passed.add(new)
+                        frontier.append(new)
+            return set(passed), passed, changes
+        full = (1 << len(events)) - 1
+        before = [sum(1 << i for i, e in enumerate(events) if e[1] < event[0]) for event in events]
+        seen = set()
+        stack = [(0, s) for s in states]
+        while stack:
+            mask, state = stack.pop()
+            if (mask, state) in seen:
+                continue
+            seen.add((mask, state))
+            if mask == full:
+                final.add(state)
+                continue
+            for j, event in enumerate(events):
+                if mask >> j & 1 or before[j] & ~mask:
+                    continue
+                new = self.irq_apply(state, event)
+                passed.add(new)
+                if self.irq_level(new) != self.irq_level(state):
+                    changes.add(self.irq_level(new))
+                stack.append((mask | 1 << j, new))
+        return final, passed, changes
+
+    def interrupts(self):
+        """irq[q] is IRQ_STATUS & IRQ_ENABLE of queue q, ORed, throughout the run. The status
+        and enable are followed as sets of possible values through windows of events that may
+        land in either order, and each stretch of the trace without an event prunes them to the
+        level seen."""
+        if not self.check(self.irq, "the trace holds no irq lines"):
+            return
+        start = self.irq[0][0]
+        for queue in self.rings:
+            levels = []
+            for cycle, value in self.irq:
+                level = value >> queue & 1
+                if not levels or levels[-1][1] != level:
+                    levels.append((cycle, level))
+            self.irq_queue(queue, start, levels)
+
+    def irq_queue(self, queue, start, levels):
+        def level_at(cycle):
+            return next((v for c, v in reversed(levels) if c <= cycle), levels[0][1])
+
+        def changes_in(lo, hi):
+            return [(c, v) for c, v in levels if lo < c <= hi]
+
+        states = {(0, 0)}
+        segments = []
+        clusters = []
+        for event in self.irq_events(queue):
+            if clusters and event[0] <= max(e[1] for e in clusters[-1]):
+                clusters[-1].append(event)
+            else:
+                clusters.append([event])
+        at = start
+        for cluster in clusters + [None]:
+            lo = self.end + 1 if cluster is None else min(e[0] for e in cluster)
+            # a stretch without events: one level, which must be a possible one
+            if at < lo:
+                allowed = {self.irq_level(s) for s in states}
+                # a change in the cycle after a window counts as outside it
+                edge = at - 1 if at > start else start
+                seen = level_at(edge)
+                moved = changes_in(edge, lo - 1)
+                if not self.check(not moved and seen in allowed,
+                                  f"irq[{queue}] is {seen} at cycle {at}"
+                                  + (f" and changes at cycle {moved[0][0]}" if moved else "")
+                                  + f" with no interrupt event from cycle {at} to {lo - 1}, "
+                                  f"expected {sorted(allowed)}"):
+                    return
+                states = {s for s in states if self.irq_level(s) == seen}
+                segments.append((at, lo - 1, set(states)))
+            if cluster is None:
+                break
+            hi = max(e[1] for e in cluster)
+            final, passed, possible = self.irq_cluster(cluster, states)
+            moved = changes_in(lo - 1, hi)
+            wrong = [(c, v) for c, v in moved if v not in possible]
+            allowed = {self.irq_level(s) for s in passed}
+            names = ", ".join(f"{e[2]} {e[3]} at {e[0]}" for e in cluster)
+            if not self.check(not wrong and level_at(hi) in allowed,
+                              f"irq[{queue}] {'rises' if wrong and wrong[0][1] else 'falls'} at cycle "
+                              f"{wrong[0][0] if wrong else hi} in the window of {names}"):
+                return
+            segments.append((lo, hi, passed))
+            states = final
+            at = hi + 1
+        self.irq_reads(queue, segments)
+
+    def irq_reads(self, queue, segments):
+        """Reads of IRQ_STATUS and IRQ_ENABLE return a value that the model held in the read's
+        window."""
+        page = queue * PAGE
+        for access in self.lite:
+            if access["write"] or access["resp"] or access["addr"] not in (page + Q_IRQ_STATUS,
+                                                                          page + Q_IRQ_ENABLE):
+                continue
+            held = set()
+            for lo, hi, states in segments:
+                if lo <= access["cycle"] and hi >= access["start"]:
+                    held |= states
+            field = 0 if access["addr"] == page + Q_IRQ_STATUS else 1
+            name = ("Q_IRQ_STATUS", "Q_IRQ_ENABLE")[field]
+            values = sorted({s[field] for s in held})
+            self.check(access["data"] in values, f"queue {queue} {name} {access['data']:#x} at cycle "
+                       f"{access['cycle']}, expected one of {values}")
+
     # the whole run
 
     def run(self):
@@ -578,18 +799,21 @@ class Checker:
         halted = {(h[1]) for h in self.halt_hits}
         for job in self.order:
             job["key"] = (job["queue"], job["seq"])
+            self.final_run(job)
         for job in self.order:
             if job["desc"].key_slot and not engine.descriptor_problems(job["desc"], self.slots):
                 continue
             self.plain_job(job, job["queue"] in halted)
         self.slot_jobs()
         self.halts()
+        self.interrupts()
         self.drbg_runs(halted)
         self.cycle_counts(halted)
         self.abort_times(halted)
         self.contexts()
         self.register_reads()
         self.final_registers()
+        self.reset_values()
         self.report()
 
     def plain_job(self, job, halted):
@@ -670,6 +894,16 @@ class Checker:
                            f"queue {job['queue']} descriptor {job['seq']} took DRBG word {index} at "
                            f"cycle {cycle}, outside its fetch at {job['fetch']} and record at "
                            f"{job['record_cycle']}")
+        for job in self.jobs.values():
+            if job.get("cut") and "record" not in job and not engine.descriptor_problems(job["desc"], self.slots):
+                optional += engine.drbg_demand(job["desc"]) // 8 * len(job.get("fetches", []))
+        for run in self.dropped:
+            for index in run["runs"]:
+                cycle = self.drbg[index][0]
+                self.check(run["fetch"] < cycle < run["record_cycle"],
+                           f"queue {run['queue']} descriptor {run['seq']} took DRBG word {index} at "
+                           f"cycle {cycle} in a run dropped by a halt, outside its fetch at "
+                           f"{run['fetch']} and the next fetch at {run['record_cycle']}")
         unclaimed = sum(1 for c in self.claimed if c is None)
         self.check(unclaimed <= optional, f"{unclaimed} DRBG words taken by no job that completed, "
                    f"at most {optional} may be runs of failed jobs")
@@ -743,21 +977,47 @@ class Checker:
             if not access["write"]:
                 tail[access["addr"]] = access
         for queue, ring in self.rings.items():
-            posted = sum(1 for k in self.jobs if k[0] == queue)
+            posted = sum(1 for k, j in self.jobs.items() if k[0] == queue and not j.get("cut"))
             page = queue * PAGE
             for offset, want, label in ((Q_HEAD, ring.wrap(posted), "Q_HEAD"),
                                         (Q_CPL_INDEX, ring.wrap(posted), "Q_CPL_INDEX"),
                                         (Q_DOORBELL, ring.wrap(posted), "Q_DOORBELL"),
                                         (Q_STATUS, engine.queue_status(True, False, False, False), "Q_STATUS"),
                                         (Q_IRQ_STATUS, 1, "Q_IRQ_STATUS")):
+                # interrupt clears of the wide runs leave IRQ_STATUS to the interrupt model
+                if offset == Q_IRQ_STATUS and self.plan.get("wide"):
+                    continue
                 access = tail.get(page + offset)
                 if self.check(access is not None, f"queue {queue} {label} was not read at the end"):
                     self.check(access["data"] == want and access["resp"] == 0,
                                f"queue {queue} {label} {access['data']:#x}, expected {want:#x}")
 
+    def reset_values(self):
+        """After an engine reset every register read before the run's first write holds its
+        reset value, and every key slot is unbound and empty."""
+        if not self.plan.get("after_reset"):
+            return
+        first_write = min((a["start"] for a in self.lite if a["write"]), default=self.end + 1)
+        values = {PRIV_PAGE + P_QUANTUM: 512}
+        for queue in self.rings:
+            values[PRIV_PAGE + P_WEIGHT + 4 * queue] = 1
+        reads = [a for a in self.lite if not a["write"] and a["cycle"] < first_write]
+        seen = set()
+        for access in reads:
+            page, offset = access["addr"] // PAGE, access["addr"] % PAGE
+            known = access["addr"] in values or (page < len(self.rings) and offset in QUEUE_RESET) or \
+                access["addr"] == PRIV_PAGE + P_FORCE_DISABLE or \
+                access["addr"] - PRIV_PAGE - P_SLOT_INFO in range(0, 4 * self.slots, 4)
+            if not known:
+                continue
+            seen.add(access["addr"])
+            want = values.get(access["addr"], 0)
+            self.check(access["data"] == want and access["resp"] == 0, f"register {access['addr']:05x} "
+                       f"read {access['data']:#x} after the reset, expected its reset value {want:#x}")
+        self.check(len(seen) >= len(self.rings) * len(QUEUE_RESET) + self.slots,
+                   f"{len(seen)} registers read back after the reset, expected every queue's and slot's")
+
     def report(self):
-        lines = [f"cover {point} {count}" for point, count in self.cover.items()]
-        (self.dir / "funcover.txt").write_text("\n".join(lines) + "\n")
         reached = sum(1 for c in self.cover.values() if c)
         statuses = {}
         for job in self.order:
@@ -765,21 +1025,62 @@ class Checker:
             statuses[name] = statuses.get(name, 0) + 1
         print(f"randcheck: {len(self.order)} records {statuses}, {len(self.drbg)} DRBG words, "
               f"{self.checks} checks, {reached} of {len(self.cover)} cover points")
+        rises = sum(1 for (_, a), (_, b) in zip(self.irq, self.irq[1:]) for q in self.rings
+                    if b >> q & 1 and not a >> q & 1)
+        slot_halts = sorted({(h[1], h[0]) for h in self.halt_hits if any(
+            j["queue"] == h[1] and j["desc"].key_slot for j in self.order)})
+        kinds = [OPS.get(r["desc"].opcode, "?") + (" full" if self.written(r) else "") for r in self.dropped]
+        both = sorted({h[1] for h in self.halt_hits if self.disabled[h[1]]})
+        print(f"randcheck: {rises} irq rises, halts of queues with slot jobs {slot_halts}, slot runs "
+              f"dropped by halts {kinds}, halted queues also disabled in the run {both}")
         if self.errors:
             print(f"FAIL randcheck: {len(self.errors)} errors")
+
+
+def split(plan, lines):
+    """The trace of each run: a run with an engine reset is checked as the run before the reset
+    and a fresh run from its release, and irq is carried over as it left the reset."""
+    epochs = plan.get("epochs", [plan])
+    if len(epochs) == 1:
+        return [(plan, lines)]
+    edges = [(int(line.split()[0]), line.split()[2]) for line in lines if line.split()[1] == "RESET"]
+    asserted = [c for c, level in edges if level == "1"]
+    released = [c for c, level in edges if level == "0" and asserted and c > asserted[0]]
+    if len(asserted) != 1 or not released:
+        return None
+    cut, back = asserted[0], released[0]
+    before = [line for line in lines if int(line.split()[0]) < cut]
+    after = [line for line in lines if int(line.split()[0]) >= back]
+    irq = [line.split()[2] for line in lines if line.split()[1] == "IRQ" and int(line.split()[0]) < back]
+    return [(epochs[0], before), (epochs[1], [f"{back} IRQ {irq[-1]}"] + after if irq else after)]
 
 
 def main():
     if len(sys.argv) != 2:
         print("usage: randcheck.py CASEDIR", file=sys.stderr)
         return 2
-    checker = Checker(sys.argv[1])
-    try:
-        checker.run()
-    except Exception as error:  # a crash is a failure, never a pass
-        print(f"FAIL randcheck crashed: {error!r}")
-        raise
-    return 1 if checker.errors or not checker.checks else 0
+    casedir = pathlib.Path(sys.argv[1])
+    plan = json.loads((casedir / "plan.json").read_text())
+    runs = split(plan, (casedir / "trace.txt").read_text().splitlines())
+    if runs is None:
+        print("FAIL randcheck: the trace does not hold exactly one engine reset with its release")
+        return 1
+    cover = {p: 0 for p in cover_points()}
+    failed = False
+    for number, (part, lines) in enumerate(runs):
+        if len(runs) > 1:
+            print(f"randcheck: run {number + 1} of {len(runs)}, {'after the reset' if number else 'up to the reset'}")
+        checker = Checker(part, lines)
+        try:
+            checker.run()
+        except Exception as error:  # a crash is a failure, never a pass
+            print(f"FAIL randcheck crashed: {error!r}")
+            raise
+        for point, count in checker.cover.items():
+            cover[point] += count
+        failed = failed or bool(checker.errors) or not checker.checks
+    (casedir / "funcover.txt").write_text("".join(f"cover {p} {c}\n" for p, c in cover.items()))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -18,6 +18,8 @@ BUFFER_AREA = 0x5C_0000_0000
 QUEUE_STRIDE = 0x10_0000
 BUFFER_STRIDE = 0x100_0000
 JOB_STRIDE = 0x4000
+# rings and buffers of the run after an engine reset lie apart from those of the first run
+RESET_AREA = 0x8000_0000
 
 SIZES = (512, 768, 1024)
 PSET_BY_SIZE = {512: Pset.ML_KEM_512, 768: Pset.ML_KEM_768, 1024: Pset.ML_KEM_1024}
@@ -31,9 +33,9 @@ KINDS = {
 }
 
 
-def buffers(queue, seq, params):
+def buffers(queue, seq, params, area=0):
     """Three buffers of one job, the first 48 bytes short of a 4 KB boundary."""
-    base = BUFFER_AREA + queue * BUFFER_STRIDE + seq * JOB_STRIDE + 0xFD0
+    base = area + BUFFER_AREA + queue * BUFFER_STRIDE + seq * JOB_STRIDE + 0xFD0
     a0 = base
     a1 = a0 + ((max(params.ek_bytes, params.dk_bytes) + 0x3F) & ~0x3F) + 0x40
     a2 = a1 + ((max(params.dk_bytes, params.ct_bytes) + 0x3F) & ~0x3F) + 0x40
@@ -41,22 +43,30 @@ def buffers(queue, seq, params):
 
 
 class Generator:
-    def __init__(self, script, seed, build):
+    def __init__(self, script, seed, build, wide=False):
         self.s = script
         self.seed = seed
+        self.wide = wide
         self.queues = build["NUM_QUEUES"]
         self.slots = build["NUM_KEY_SLOTS"]
         self.width = build["AXI_DATA_WIDTH"]
         label = f"random {seed} {self.queues} {self.slots} {self.width}"
+        if wide:
+            label = "wide " + label
         self.rng = random.Random(hashlib.sha256(label.encode()).digest())
-        self.plan = {"seed": seed, "build": build, "rings": {}, "jobs": {}, "memory": [],
-                     "faults": [], "fill": FILL}
+        self.keys = {}
+        self.fresh_state(0)
+
+    def fresh_state(self, area):
+        self.area = area
+        self.plan = {"seed": self.seed, "build": dict(NUM_QUEUES=self.queues, NUM_KEY_SLOTS=self.slots,
+                                                      AXI_DATA_WIDTH=self.width),
+                     "rings": {}, "jobs": {}, "memory": [], "faults": [], "fill": FILL, "wide": self.wide}
         self.rings = {}
         self.posted = {}
         self.rung = {}
         self.slot_used = set()
         self.own_slot = {}
-        self.keys = {}
         self.drbg_demand = 0
 
     # helpers
@@ -99,7 +109,7 @@ class Generator:
         """Descriptor, data to load and faults of one job; returns the plan entry."""
         rng = self.rng
         params = mlkem.PARAMETER_SETS[size]
-        a0, a1, a2 = buffers(queue, seq, params)
+        a0, a1, a2 = buffers(queue, seq, params, self.area)
         pset = PSET_BY_SIZE[size]
         tag = rng.getrandbits(64)
         desc = Descriptor(Opcode.ENCAPS, pset, fence=fence, tag=tag, addr0=a0, addr1=a1, addr2=a2)
@@ -185,7 +195,7 @@ class Generator:
             return self.slots - 1
         return self.rng.choice(choices)
 
-    def post(self, queue, kind, size, fence, chain):
+    def post(self, queue, kind, size, fence, chain, cut=False):
         rng = self.rng
         ring = self.rings[queue]
         seq = len(self.posted[queue])
@@ -213,16 +223,63 @@ class Generator:
             self.plan["faults"].append(dict(fault, queue=queue, seq=seq))
         self.drbg_demand += engine.drbg_demand(desc) // 8
         self.posted[queue].append({"seq": seq, "index": index, "kind": kind,
-                                   "desc": desc.encode().hex()})
+                                   "desc": desc.encode().hex(), "cut": cut})
         return seq
 
     # the run
 
     def run(self):
-        s, rng = self.s, self.rng
-        jobs_per_queue = max(2, 56 // self.queues)
+        s = self.s
         s.cmd("seed", self.seed)
         s.cmd("trace", "trace.txt")
+        self.epoch(3)
+        plan = self.plan
+        if self.wide:
+            self.reset_in_traffic()
+            self.fresh_state(RESET_AREA)
+            self.plan["after_reset"] = True
+            s.cmd("note", "run after the reset")
+            s.cmd("fault_clear")
+            s.cmd("clear")
+            self.reset_values()
+            self.epoch(2)
+            plan = {"epochs": [plan, self.plan]}
+        (s.outdir / "plan.json").write_text(json.dumps(plan))
+        s.cmd("check_trace", "python3", "dv/tb/randcheck.py")
+
+    def reset_in_traffic(self):
+        """Jobs posted to a few queues, and an engine reset while they run; they may end without
+        records."""
+        s, rng = self.s, self.rng
+        s.cmd("note", "reset in traffic")
+        chunk = [rng.getrandbits(64) for _ in range(64)]
+        s.cmd("drbg_load", len(chunk), s.word_file("drbg", chunk))
+        for queue in rng.sample(range(self.queues), min(self.queues, rng.randint(2, 6))):
+            for _ in range(rng.randint(1, 2)):
+                kind = rng.choice(("keygen", "encaps", "decaps", "decaps_flip"))
+                self.post(queue, kind, rng.choice(SIZES), False, {}, cut=True)
+            self.doorbell(queue)
+        s.cmd("wait", rng.choice((100, 1000, 3000, 8000)))
+        s.cmd("reset", rng.choice((1, 5, 16)))
+        # the engine may still issue a request in the cycle the reset is asked for, so the rings
+        # and regions are dropped one cycle later, when it is in reset
+        s.cmd("wait", 1)
+
+    def reset_values(self):
+        """Registers and slots read back for their reset values, from the first cycle after the reset."""
+        for queue in range(self.queues):
+            for name in ("Q_DESC_BASE_LO", "Q_CPL_BASE_LO", "Q_RING_LOG2", "Q_CTRL", "Q_DOORBELL",
+                         "Q_HEAD", "Q_CPL_INDEX", "Q_STATUS", "Q_IRQ_STATUS", "Q_IRQ_ENABLE"):
+                self.s.cmd("peek", "q", queue, name, 0, "user")
+            self.s.cmd("peek", "p", 0, "P_WEIGHT", f"{queue:x}", "priv")
+        for name in ("P_QUANTUM", "P_FORCE_DISABLE"):
+            self.s.cmd("peek", "p", 0, name, 0, "priv")
+        for slot in range(self.slots):
+            self.s.cmd("peek", "p", 0, "P_SLOT_INFO", f"{slot:x}", "priv")
+
+    def epoch(self, phases):
+        s, rng = self.s, self.rng
+        jobs_per_queue = max(2, 56 // self.queues)
         self.timing()
         s.cmd("wait_init", INIT_CYCLES)
         s.cmd("watchdog", 400000 + 30000 * jobs_per_queue * self.queues)
@@ -232,7 +289,8 @@ class Generator:
         slot_choices = rng.sample(range(self.slots), min(self.slots, max(2, self.queues // 2)))
         for queue in range(self.queues):
             log2 = rng.choice((1, 1, 2, 2, 3, 5, 12))
-            ring = engine.Ring(log2, DESC_AREA + queue * QUEUE_STRIDE, CPL_AREA + queue * QUEUE_STRIDE)
+            ring = engine.Ring(log2, self.area + DESC_AREA + queue * QUEUE_STRIDE,
+                               self.area + CPL_AREA + queue * QUEUE_STRIDE)
             self.rings[queue] = ring
             self.posted[queue] = []
             self.plan["rings"][queue] = [log2, ring.desc_base, ring.cpl_base]
@@ -244,11 +302,12 @@ class Generator:
                                 ("Q_CTRL", 1)):
                 s.cmd("wr", "q", queue, name, 0, f"{value:x}", "user", OKAY, 0)
             s.cmd("wr", "p", 0, "P_WEIGHT", f"{queue:x}", f"{rng.randint(1, 8):x}", "priv", OKAY, 0)
+            if self.wide:
+                s.cmd("wr", "q", queue, "Q_IRQ_ENABLE", 0, f"{rng.choice((0, 1, 2, 3, 3)):x}", "user", OKAY, 0)
         for queue, slot in zip(rng.sample(range(self.queues), len(slot_choices)), slot_choices):
             self.own_slot[queue] = slot
             self.slot_command(slot, queue, True)
 
-        phases = 3
         per_phase = [[] for _ in range(phases)]
         for queue in range(self.queues):
             for _ in range(jobs_per_queue):
@@ -262,8 +321,20 @@ class Generator:
                 chunk = [rng.getrandbits(64) for _ in range(DRBG_LOAD)]
                 s.cmd("drbg_load", len(chunk), s.word_file("drbg", chunk))
                 drbg_at += DRBG_LOAD
-            self.phase(phase, per_phase[phase])
+            if self.wide:
+                self.wide_phase(per_phase[phase])
+            else:
+                self.phase(phase, per_phase[phase])
             for queue in range(self.queues):
+                s.cmd("wait_ok", queue, len(self.posted[queue]), 3000000)
+
+        # a Decaps from every owned slot, so that its last contents are checked against the model
+        if self.wide:
+            s.cmd("note", "slot probes")
+            for queue in sorted(self.own_slot):
+                self.post(queue, "decaps_slot", rng.choice(SIZES), False, {})
+                self.doorbell(queue)
+            for queue in sorted(self.own_slot):
                 s.cmd("wait_ok", queue, len(self.posted[queue]), 3000000)
 
         # final state of every queue and slot
@@ -275,8 +346,6 @@ class Generator:
             s.cmd("peek", "p", 0, "P_SLOT_INFO", f"{slot:x}", "priv")
         self.plan["jobs"] = self.posted
         self.plan["own_slot"] = self.own_slot
-        (s.outdir / "plan.json").write_text(json.dumps(self.plan))
-        s.cmd("check_trace", "python3", "dv/tb/randcheck.py")
 
     def doorbell(self, queue):
         if self.rung.get(queue) != len(self.posted[queue]):
@@ -340,6 +409,16 @@ class Generator:
 
     def peek(self):
         rng = self.rng
+        if self.wide:
+            for _ in range(rng.choice((0, 1, 1, 2))):
+                queue = rng.randrange(self.queues)
+                what = rng.randrange(4)
+                if what == 0:
+                    self.s.cmd("wr", "q", queue, "Q_IRQ_STATUS", 0, f"{rng.randint(1, 3):x}", "user", OKAY, 0)
+                elif what == 1:
+                    self.s.cmd("wr", "q", queue, "Q_IRQ_ENABLE", 0, f"{rng.randint(0, 3):x}", "user", OKAY, 0)
+                else:
+                    self.s.cmd("peek", "q", queue, "Q_IRQ_STATUS", 0, "user")
         for _ in range(rng.choice((0, 1, 2))):
             what = rng.randrange(3)
             if what == 0:
@@ -352,11 +431,90 @@ class Generator:
                     self.s.cmd("wr", "p", 0, "P_WEIGHT", f"{queue:x}", f"{rng.randint(1, 8):x}", "priv", OKAY, 0)
                 self.s.cmd("peek", "p", 0, "P_WEIGHT", f"{queue:x}", "priv")
 
-    def halt_fault(self, queue, seq):
+    def wide_phase(self, queues):
+        """A phase in which halts also hit queues that own a key slot, with jobs on the slot in
+        flight, and a queue may be disabled and halt in the same phase."""
+        s, rng = self.s, self.rng
+        batches = {}
+        for queue in queues:
+            batches.setdefault(queue, 0)
+            batches[queue] += 1
+        order = list(batches)
+        rng.shuffle(order)
+        fits = [q for q in order if batches[q] <= self.rings[q].entries]
+        owners = [q for q in fits if q in self.own_slot]
+        halting = rng.sample(owners, min(len(owners), rng.choice((1, 1, 2))))
+        others = [q for q in fits if q not in halting]
+        halting += rng.sample(others, min(len(others), rng.choice((0, 0, 1))))
+        disabling = rng.sample(order, min(len(order), rng.choice((0, 1, 2))))
+        if halting and rng.random() < 0.6:
+            both = rng.choice(halting)
+            if both not in disabling:
+                disabling.append(both)
+        events = []
+        for queue in order:
+            chain = {}
+            first = len(self.posted[queue])
+            # a halting queue posts no more than its ring holds, so the script never waits on it
+            room = self.rings[queue].entries - batches[queue]
+            plan = []
+            for _ in range(batches[queue]):
+                kind = self.pick_kind(queue, chain)
+                if queue in halting and kind == "chain":
+                    if room >= 2:
+                        room -= 2
+                    else:
+                        kind = rng.choice(("keygen_slot", "decaps_slot"))
+                kinds = ["keygen_slot", "encaps", "decaps_slot"] if kind == "chain" else [kind]
+                plan.append((kinds, rng.choice(SIZES)))
+            if queue in halting and queue in self.own_slot:
+                # a KeyGen to the slot and a Decaps from it, for the halt to meet
+                drop = 1 if room >= 1 or len(plan) < 2 else 2
+                at = rng.randrange(len(plan) - drop + 1)
+                plan[at:at + drop] = [(["keygen_slot", "decaps_slot"], rng.choice(SIZES))]
+            if queue in halting:
+                seqs = []
+                for kinds, _ in plan:
+                    for part in kinds:
+                        seqs.append(part)
+                end = first + len(seqs)
+                targets = []
+                for number, part in enumerate(seqs):
+                    if part in ("keygen_slot", "decaps_slot"):
+                        targets += [("record", first + number), ("fetch", first + number + 1)]
+                targets = [(site, seq) for site, seq in targets if seq < end]
+                if targets and rng.random() < 0.8:
+                    site, seq = rng.choice(targets)
+                    self.halt_fault(queue, seq, site)
+                else:
+                    self.halt_fault(queue, rng.randrange(first, end))
+            assert queue not in halting or sum(len(k) for k, _ in plan) <= self.rings[queue].entries
+            for kinds, size in plan:
+                for part in kinds:
+                    self.post(queue, part, size if part != "keygen" else rng.choice(SIZES),
+                              rng.random() < 0.2, chain)
+            self.doorbell(queue)
+            if queue in disabling:
+                events.append(("disable", queue))
+            slot = self.own_slot.get(queue)
+            if slot is not None and any(p["kind"] in ("keygen_slot", "decaps_slot")
+                                        for p in self.posted[queue][first:]) and rng.random() < 0.5:
+                events.append(("rebind", queue))
+            s.cmd("wait", rng.choice((0, 0, 50, 300, 1500)))
+            self.peek()
+            while events and rng.random() < 0.5:
+                self.event(*events.pop(0))
+        while events:
+            self.event(*events.pop(0))
+        # a halt that never comes ends the test here, rather than at the watchdog
+        for queue in halting:
+            s.cmd("restart", queue, 300000)
+
+    def halt_fault(self, queue, seq, site=None):
         rng = self.rng
         ring = self.rings[queue]
         index = ring.wrap(seq)
-        if rng.random() < 0.5:
+        if site == "fetch" or (site is None and rng.random() < 0.5):
             lo, site, rw, length = ring.desc_address(index), "fetch", 1, 64
         else:
             lo, site, rw, length = ring.record_address(index), "record", 2, 16
@@ -469,5 +627,5 @@ def invalid_fields(desc, rng, slots):
     assert engine.descriptor_problems(desc, slots)
 
 
-def write(script, seed, build):
-    Generator(script, seed, build).run()
+def write(script, seed, build, wide=False):
+    Generator(script, seed, build, wide).run()
