@@ -261,6 +261,14 @@ Faults are drawn per job and per phase:
 - a queue disabled through ``Q_CTRL`` or ``P_FORCE_DISABLE`` while one of its jobs runs, sometimes with the DRBG silent, until its ``BUSY`` falls, and then enabled again,
 - a slot bound again to its queue, unbound, or bound to another queue and back, while a KeyGen to it or a Decaps from it runs.
 
+The wide seeds (``random_wide_N``) are drawn from a stream of their own, so the seeds ``random_N`` keep their runs, and they add the following:
+
+- a random ``Q_IRQ_ENABLE`` on every queue, changed during the run, with ``Q_IRQ_STATUS`` cleared and read at random times,
+- halts of queues that own a key slot. Such a queue posts a KeyGen to its slot and a Decaps from it in the phase, and the fault most often falls on the record of one of them or on the fetch of the descriptor after it, so that the halt drops a KeyGen that has committed or meets a slot job in flight. The restart runs the dropped jobs again,
+- in most phases, one halting queue that is also disabled,
+- a Decaps from every owned slot after the last phase, which checks the slot's last contents,
+- an engine reset of 1, 5 or 16 cycles while new jobs of two to six queues run, after which the base, ring, control, index, status and interrupt registers of every queue, every weight, ``P_QUANTUM``, ``P_FORCE_DISABLE`` and every ``P_SLOT_INFO`` are read from the first cycle after the reset, and a second run of two phases starts, with its rings and buffers elsewhere in memory.
+
 Checks
 ~~~~~~
 
@@ -274,7 +282,11 @@ The checker runs the model on the plan and the trace. It checks:
 - the halt code and index of each halt against the records written,
 - the register reads, which are ``Q_CPL_INDEX``, ``P_SLOT_INFO`` and ``P_WEIGHT`` during the run, and every queue's ``Q_HEAD``, ``Q_CPL_INDEX``, ``Q_DOORBELL``, ``Q_STATUS`` and ``Q_IRQ_STATUS`` and every slot's ``P_SLOT_INFO`` at the end.
 
-A slot's contents are followed through every bind and commit, and each Decaps from the slot checks them by its K.
+A slot's contents are followed through every bind and commit, and each Decaps from the slot checks them by its K. A run of a KeyGen to a slot that a halt drops after it wrote its whole ek has that ek checked against the model from its own DRBG run, and its seed may have been committed.
+
+The ``irq`` line of every queue is checked in every cycle against the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, which the checker builds from the records written with OKAY, the halts and the writes of the two registers. Every read of them is checked against the same model. An event may reach the line up to 8 cycles after its write response, or after the first ``Q_STATUS`` read that shows a halt, and events that fall within 8 cycles of each other are taken in every order. Between such windows the line must hold one level that the model allows.
+
+A run with an engine reset is checked as two runs. Records written before the reset are checked as in any run, and jobs without one are taken as lost with the reset. After it, every register read before the first write must hold its reset value, and every slot must read unbound and empty.
 
 Where the specification leaves the outcome free, the checker accepts each allowed outcome and checks the data against the one seen.
 
@@ -293,6 +305,10 @@ Where the specification leaves the outcome free, the checker accepts each allowe
      - any of the jobs in flight may complete before the halt, and the halt index must equal the records written
    * - Outputs of a job that ends with ``BUS_ERROR`` or ``ABORTED``
      - any bytes within its own output buffers
+   * - KeyGen to a slot dropped by a halt after it wrote its whole ek
+     - its seed in the slot or not
+   * - ``IRQ_STATUS`` events within 8 cycles of each other
+     - every order, with a set and a clear of one bit in the same cycle leaving it set
 
 Functional cover
 ~~~~~~~~~~~~~~~~
@@ -316,7 +332,7 @@ The checker counts the cover points below and writes them to ``funcover.txt`` in
 Seeds and run time
 ~~~~~~~~~~~~~~~~~~
 
-``make test`` runs ten seeds: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Together they reach every functional cover point. ``make regress``, which CI does not run, runs the 42 seeds of ``dv/tests/regress_tests.txt``: 32 at the default build and two at each end of the parameter ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
+``make test`` runs ten seeds of ``random_N``: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Together they reach every functional cover point. It also runs seven wide seeds, two at the default build and one at each end of the parameter ranges. ``make regress``, which CI does not run, runs the seeds of ``dv/tests/regress_tests.txt``: 42 of ``random_N``, 32 at the default build and two at each end of the parameter ranges, and 30 wide seeds, 20 at the default build and two at each end of the ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
 
 .. list-table::
    :header-rows: 1
@@ -333,12 +349,28 @@ Seeds and run time
      - 10
      - 3 min 3 s
      - ``python3 dv/run_tests.py --only top.random_ --jobs 2``
-   * - the regression, two at a time
+   * - the regression of the 42 seeds of ``random_N`` alone, two at a time
      - 42
      - 13 min 9 s
-     - ``make regress REGRESS_JOBS=2``
+     - ``make regress REGRESS_JOBS=2``, before the wide seeds were added
+   * - one wide seed, two at a time
+     - wide 1 to 6
+     - 34 s to 54 s
+     - ``python3 dv/run_tests.py --only random --jobs 2`` (``top.random_wide_1`` and the others)
+   * - the 17 seeds of ``make test``, two at a time
+     - 1 to 9, 23, wide 1 to 7
+     - 4 min 20 s
+     - ``python3 dv/run_tests.py --only random --jobs 2``
+   * - the 42 seeds of ``random_N`` in the regression, two at a time
+     - 42
+     - 8 min 4 s
+     - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only 'random_[0-9]' --jobs 2``
+   * - the 30 wide seeds of the regression, two at a time
+     - 30
+     - 9 min 53 s
+     - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only random_wide --jobs 2``
 
-Every seed passed in these runs, so the random test has found no fault in the design.
+Every seed of ``random_N`` passed in these runs. The wide seeds found two faults, which Known issues lists with their failing seeds: a descriptor fetch that gets an error while its queue is disabled does not halt the queue, and assertions of the design's checkers fail at a reset of one cycle. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
 
 Performance runs
 ----------------
