@@ -28,6 +28,8 @@ Tests
 
 The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
 
+The checkers judge each clock edge by the reset that the registers sample at it. A disable clause is evaluated on the current value of its expression, and after the edge at which the testbench raises ``rst_n`` that value is already high, so a reset of one edge would not disable the assertions of its own edge. Every assertion and cover property of ``rtl/*_chk.sv`` and ``dv/formal/*_chk.sv`` is therefore disabled on ``!$sampled(rst_n)``. One that detects a change from the previous edge (``$rose``, ``$fell``, or a value against its ``$past``) also requires ``$past(rst_n)``, because the reset itself moves the state. A reset of one edge is thus checked as a longer one is, and the first edge after it is checked. ``unit.keccak`` resets the Keccak unit for one edge while an output beat waits for ready, followed by a command in the first cycle after it.
+
 Lint
 ----
 

@@ -153,112 +153,141 @@ module dpq_codec_chk
 
   // command handshake
   done_has_command :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> pending_q);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> pending_q);
   done_context :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_done_ctx == pending_ctx_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done |-> cmd_done_ctx == pending_ctx_q);
   done_flag_use :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done && cmd_done_flag |-> pending_flag_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && cmd_done_flag |-> pending_flag_q);
   one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !pending_q || cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> !pending_q || cmd_done);
   valid_op :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> cmd_op <= COD_DECOMPRESS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_op <= COD_DECOMPRESS);
   valid_d :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> cmd_d >= 4'd1 && cmd_d <= 4'(D_MAX));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_d >= 4'd1 && cmd_d <= 4'(D_MAX));
   valid_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> cmd_slot_a < SLOT_W'(SLOTS) && cmd_slot_b < SLOT_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_slot_a < SLOT_W'(SLOTS) && cmd_slot_b < SLOT_W'(SLOTS));
   reset_quiet :
   assert property (@(posedge clk)
       !rst_n |=> !cmd_done && !out_valid && !wr_valid && !rd_valid && !in_ready);
 
   // input stream
   in_only_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) in_beat |-> decoding && !cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_beat |-> decoding && !cmd_done);
   in_full_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_beat |-> in_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_beat |-> in_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
   in_source_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_wait_q |-> in_valid && in_data == in_data_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_wait_q |-> in_valid && in_data == in_data_q);
   in_exact_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && decoding && !aborted_q |-> in_beats_q == pending_beats_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && decoding && !aborted_q |-> in_beats_q == pending_beats_q);
 
   // output stream
   out_only_encode :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> encoding);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) out_valid |-> encoding);
   out_full_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_valid |-> out_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
   out_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_wait_q |-> out_valid && out_data == out_data_q && out_last == out_last_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_wait_q |-> out_valid && out_data == out_data_q && out_last == out_last_q);
   out_last_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_last == (out_beats_q == pending_beats_q - 1'b1));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_valid |-> out_last == (out_beats_q == pending_beats_q - 1'b1));
   out_exact_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && encoding && !aborted_q |-> out_beats_q == pending_beats_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && encoding && !aborted_q |-> out_beats_q == pending_beats_q);
 
   // scratchpad writes
   write_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> writing && !cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_valid |-> writing && !cmd_done);
   write_all_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_en == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_valid |-> wr_en == '1);
   write_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_wait_q |-> wr_valid && wr_part == wr_part_q && wr_slot == wr_slot_q &&
-      wr_en == wr_en_q && wr_addr == wr_addr_q && wr_data == wr_data_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_wait_q |-> wr_valid && wr_part == wr_part_q && wr_slot == wr_slot_q && wr_en == wr_en_q &&
+      wr_addr == wr_addr_q && wr_data == wr_data_q);
   write_partition :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_part == pending_ctx_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_valid |-> wr_part == pending_ctx_q);
 
   // scratchpad reads
   read_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> reading && !cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rd_valid |-> reading && !cmd_done);
   read_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_wait_q |-> rd_valid && rd_part == rd_part_q && rd_slot == rd_slot_q &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rd_wait_q |-> rd_valid && rd_part == rd_part_q && rd_slot == rd_slot_q &&
       rd_addr == rd_addr_q);
   read_partition :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_part == pending_ctx_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rd_valid |-> rd_part == pending_ctx_q);
   reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= CREDIT_W'(RSP_DEPTH));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) outstanding_q <= CREDIT_W'(RSP_DEPTH));
   response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding_q != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rsp_valid |-> outstanding_q != '0);
   reads_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> outstanding_q == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> outstanding_q == '0);
 
   // response queue
   queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && !queue_pop |-> queue_count < CREDIT_W'(RSP_DEPTH));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) queue_push && !queue_pop |-> queue_count < CREDIT_W'(RSP_DEPTH));
   queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) queue_pop |-> queue_count != '0);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign wr_bank[lane] = spad_bank(wr_slot, wr_addr[lane]);
     assign rd_bank[lane] = spad_bank(rd_slot, rd_addr[lane]);
     value_below_q :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid && wr_en[lane] |-> wr_data[lane] < COEF_W'(Q));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) wr_valid && wr_en[lane] |-> wr_data[lane] < COEF_W'(Q));
     for (genvar other = lane + 1; other < LANES; other++) begin : g_other
       write_banks :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wr_valid && wr_en[lane] && wr_en[other] |-> wr_bank[lane] != wr_bank[other]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) wr_valid && wr_en[lane] && wr_en[other] |-> wr_bank[lane] != wr_bank[other]);
       read_banks :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_valid |-> rd_bank[lane] != rd_bank[other]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) rd_valid |-> rd_bank[lane] != rd_bank[other]);
     end
   end
 
   // coverage
   cover_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_count == CREDIT_W'(RSP_DEPTH));
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) queue_count == CREDIT_W'(RSP_DEPTH));
   cover_out_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) out_valid && !out_ready);
   cover_flag :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && cmd_done_flag);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done && cmd_done_flag);
 
 endmodule
 

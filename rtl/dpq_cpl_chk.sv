@@ -120,48 +120,55 @@ module dpq_cpl_chk
 
   // records from the scheduler
   in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_valid && !in_ready |=> in_valid && $stable(
       in_rec
   ));
 
   in_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && 32'(in_rec.queue) < NUM_QUEUES |->
-      in_rec.index == wrap(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_valid && 32'(in_rec.queue) < NUM_QUEUES |-> in_rec.index == wrap(
       in_rec.index, ring_log2[in_rec.queue]
   ));
 
   in_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> 32'(in_rec.queue) < NUM_QUEUES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_valid |-> 32'(in_rec.queue) < NUM_QUEUES);
 
   // each queue's records go out in ring order, one at a time, at their slot
   rec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && !rec_ready |=> rec_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid && !rec_ready |=> rec_valid && $stable(
       {rec_addr, rec_queue, rec_data}
   ));
 
   rec_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_fire |-> issue_index == expected[issue_queue] && !open[issue_queue]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_fire |-> issue_index == expected[issue_queue] && !open[issue_queue]);
 
   rec_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_fire |-> rec_addr == cpl_base[issue_queue] + (ADDR_W'(issue_slot) << $clog2(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_fire |-> rec_addr == cpl_base[issue_queue] + (ADDR_W'(issue_slot) << $clog2(
       REC_BYTES
   )));
 
   rec_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_fire |-> rec_data[REC_PHASE_BIT] == !issue_index[issue_log2]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_fire |-> rec_data[REC_PHASE_BIT] == !issue_index[issue_log2]);
 
   rec_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> order_count != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rsp_valid |-> order_count != '0);
 
   // state reported to the scheduler
   index_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_index == expected);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cpl_index == expected);
 
   // the index may keep the old size's bits only in the cycle after a size change
   logic [NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2_last;
@@ -169,7 +176,9 @@ module dpq_cpl_chk
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     index_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_index[q] == wrap(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) cpl_index[q] == wrap(
         cpl_index[q], ring_log2[q]
     ) || cpl_index[q] == wrap(
         cpl_index[q], ring_log2_last[q]
@@ -177,14 +186,18 @@ module dpq_cpl_chk
   end
 
   done_after_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) done_pulse != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) done_pulse != '0 |-> $past(
       rsp_valid && !rsp_err
   ) && done_pulse == (NUM_QUEUES'(1) << $past(
       answer_queue
   )));
 
   halt_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) halt_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) halt_valid |-> $past(
       rsp_valid && rsp_err
   ) && 32'(halt_queue) == 32'($past(
       answer_queue
@@ -193,19 +206,22 @@ module dpq_cpl_chk
   ));
 
   error_halts :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err |=> halt_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rsp_valid && rsp_err |=> halt_valid);
 
   open_is_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (open & ~pending) == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (open & ~pending) == '0);
 
   for (genvar slot = 0; slot < PARK; slot++) begin : g_slot
     dropped_leave :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid[slot] && drop[park_queue[slot]] |=> !park_valid[slot]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) park_valid[slot] && drop[park_queue[slot]] |=> !park_valid[slot]);
   end
 
   store_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(parked) <= PARK);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(parked) <= PARK);
 
   reset_quiet :
   assert property (@(posedge clk)
@@ -213,15 +229,15 @@ module dpq_cpl_chk
 
   // coverage
   cover_record_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rsp_valid && rsp_err);
   cover_halt_with_parked :
-  cover property (@(posedge clk) disable iff (!rst_n) parked_dropped);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) parked_dropped);
   cover_parked_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) parked_behind);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) parked_behind);
   cover_store_full :
-  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) in_valid && !in_ready);
   cover_record_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_valid && !rec_ready);
 
 endmodule
 

@@ -88,57 +88,67 @@ module dpq_dma_rd_chk
 
   // address channel
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst, arcache, arprot, aruser}
   ));
 
   ar_form :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arsize == 3'($clog2(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> arsize == 3'($clog2(
       BEAT_BYTES
   )) && arburst == AXI_BURST_INCR && arcache == AXI_CACHE && arprot == AXI_PROT && araddr[$clog2(
       BEAT_BYTES
   )-1:0] == '0);
 
   ar_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> 32'(arlen) < AXI_MAX_BEATS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> 32'(arlen) < AXI_MAX_BEATS);
 
   ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arvalid |-> 32'(araddr[11:0]) + (32'(arlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> 32'(araddr[11:0]) + (32'(arlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arvalid |-> arid == ARID_DESC || arid == ARID_CTX0 || arid == ARID_CTX1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> arid == ARID_DESC || arid == ARID_CTX0 || arid == ARID_CTX1);
 
   ar_user :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> 32'(aruser) < NUM_QUEUES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> 32'(aruser) < NUM_QUEUES);
 
   reads_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reads_total) <= AXI_MAX_READS);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(reads_total) <= AXI_MAX_READS);
 
   // read data is always taken, and only for bursts outstanding
   r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) live |-> rready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) live |-> rready);
 
   r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_by_id[rid] != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rvalid |-> reads_by_id[rid] != '0);
 
   reset_quiet :
   assert property (@(posedge clk) primed && !rst_n && !live |-> !arvalid && !rready && out_valid == '0);
 
   // coverage
   cover_reads_at_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(reads_total) == AXI_MAX_READS);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(reads_total) == AXI_MAX_READS);
   cover_address_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) arvalid && !arready);
   cover_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rvalid && rresp != AXI_RESP_OKAY);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rvalid && rresp != AXI_RESP_OKAY);
   cover_abort_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_outstanding != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_outstanding != '0);
   cover_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) buffer_full != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) buffer_full != '0);
   cover_output_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) out_stall != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) out_stall != '0);
 
   for (genvar r = 0; r < REQ; r++) begin : g_req
     assign abort_outstanding[r] = req_abort[r] && reads_by_id[REQ_ID[r]] != '0;
@@ -147,46 +157,56 @@ module dpq_dma_rd_chk
 
     // requests the requester may make
     cmd_form :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid[r] |-> cmd_len[r] != '0 && cmd_len[r] <= LEN_W'(PAGE_BYTES) &&
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) cmd_valid[r] |-> cmd_len[r] != '0 && cmd_len[r] <= LEN_W'(PAGE_BYTES) &&
         cmd_len[r][3:0] == '0 && cmd_addr[r][3:0] == '0 && 32'(cmd_queue[r]) < NUM_QUEUES);
 
     cmd_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || req_abort[r])
-      cmd_valid[r] && !cmd_ready[r] |=> cmd_valid[r] && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    ) || req_abort[r]) cmd_valid[r] && !cmd_ready[r] |=> cmd_valid[r] && $stable(
         {cmd_addr[r], cmd_len[r], cmd_queue[r]}
     ));
 
     // buffer space
     space_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      used[r] <= region_size[r] && avail[r] <= used[r]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) used[r] <= region_size[r] && avail[r] <= used[r]);
 
     // output stream, dropped only by an abort
     out_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || req_abort[r])
-      out_valid[r] && !out_ready[r] |=> out_valid[r] && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    ) || req_abort[r]) out_valid[r] && !out_ready[r] |=> out_valid[r] && $stable(
         {out_data[r], out_nbytes[r], out_last[r]}
     ));
 
     out_full_beats :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[r] |-> out_nbytes[r] == STREAM_BYTES_W'(STREAM_W / 8));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) out_valid[r] |-> out_nbytes[r] == STREAM_BYTES_W'(STREAM_W / 8));
 
     out_quiet_in_abort :
-    assert property (@(posedge clk) disable iff (!rst_n) req_abort[r] |-> !out_valid[r]);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) req_abort[r] |-> !out_valid[r]);
 
     // data still arriving for an aborted job must not reach the next one
     abort_until_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $fell(
         req_abort[r]
     ) |-> $past(
         req_idle[r]
     ));
 
     idle_means_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      req_idle[r] |-> reads_by_id[REQ_ID[r]] == '0 && used[r] == '0 && !out_valid[r]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) req_idle[r] |-> reads_by_id[REQ_ID[r]] == '0 && used[r] == '0 && !out_valid[r]);
   end
 
 endmodule

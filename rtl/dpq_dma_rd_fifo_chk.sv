@@ -13,21 +13,25 @@ module dpq_dma_rd_fifo_chk #(
 );
 
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) push |-> !full);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush) push |-> !full);
 
   no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) pop |-> !empty);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush) pop |-> !empty);
 
   count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= ($clog2(DEPTH + 1))'(DEPTH));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) count <= ($clog2(
+      DEPTH + 1
+  ))'(DEPTH));
 
   // coverage
   cover_full :
-  cover property (@(posedge clk) disable iff (!rst_n || flush) full);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n) || flush) full);
   cover_pop_full :
-  cover property (@(posedge clk) disable iff (!rst_n || flush) full && pop);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n) || flush) full && pop);
   cover_flush_held :
-  cover property (@(posedge clk) disable iff (!rst_n) flush && !empty);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) flush && !empty);
 
 endmodule
 

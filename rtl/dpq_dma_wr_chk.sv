@@ -135,73 +135,94 @@ module dpq_dma_wr_chk
 
   // address channel
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awcache, awprot, awuser}
   ));
 
   aw_form :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awsize == 3'($clog2(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> awsize == 3'($clog2(
       BEAT_BYTES
   )) && awburst == AXI_BURST_INCR && awcache == AXI_CACHE && awprot == AXI_PROT && awaddr[$clog2(
       BEAT_BYTES
   )-1:0] == '0 && 32'(awuser) < NUM_QUEUES);
 
   aw_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> 32'(awlen) < AXI_MAX_BEATS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> 32'(awlen) < AXI_MAX_BEATS);
 
   aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid |-> 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid |-> awid == AWID_CTX0 || awid == AWID_CTX1 || awid == AWID_REC);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> awid == AWID_CTX0 || awid == AWID_CTX1 || awid == AWID_REC);
 
   aw_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid && awid == AWID_REC |-> (32'(awlen) + 1) * BEAT_BYTES == REC_BYTES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid && awid == AWID_REC |-> (32'(awlen) + 1) * BEAT_BYTES == REC_BYTES);
 
   // write data follows address order, never ahead of its address
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wvalid && !wready |=> wvalid && $stable(
       {wdata, wlast}
   ));
 
   w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wvalid |-> wstrb == '1);
 
   w_after_address :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> order_count != '0 || aw_new);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wvalid |-> order_count != '0 || aw_new);
 
   w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wlast == (w_beat == w_len));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) w_fire |-> wlast == (w_beat == w_len));
 
   order_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) < ORDER);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(order_count) < ORDER);
 
   // responses
   b_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) live |-> bready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) live |-> bready);
 
   b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_by_id[bid] != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bvalid |-> writes_by_id[bid] != '0);
 
   rec_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_rsp_valid |-> records_open != '0 && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_rsp_valid |-> records_open != '0 && $past(
       b_fire && bid == AWID_REC
   ) && rec_rsp_err == $past(
       bresp != AXI_RESP_OKAY
   ));
 
   rec_form :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_addr[$clog2(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> rec_addr[$clog2(
       REC_BYTES
   )-1:0] == '0 && 32'(rec_queue) < NUM_QUEUES);
 
   rec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && !rec_ready |=> rec_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid && !rec_ready |=> rec_valid && $stable(
       {rec_addr, rec_queue}
   ));
 
@@ -210,69 +231,80 @@ module dpq_dma_wr_chk
 
   // coverage
   cover_record_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_rsp_valid && rec_rsp_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_rsp_valid && rec_rsp_err);
   cover_data_error :
-  cover property (@(posedge clk) disable iff (!rst_n) ctx_err != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ctx_err != '0);
   cover_abort_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_outstanding != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_outstanding != '0);
   cover_ring_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ring_full != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ring_full != '0);
   cover_address_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) awvalid && !awready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) awvalid && !awready);
   cover_data_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) wvalid && !wready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wvalid && !wready);
   cover_record_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_valid && !rec_ready);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     assign abort_outstanding[c] = ctx_abort[c] && writes_by_id[CTX_ID[c]] != '0;
     assign ring_full[c] = (RING_W + 1)'(ring_write[c] - ring_read[c]) == (RING_W + 1)'(RING);
 
     cmd_form :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid[c] |-> cmd_len[c] != '0 && cmd_len[c] <= LEN_W'(PAGE_BYTES) &&
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) cmd_valid[c] |-> cmd_len[c] != '0 && cmd_len[c] <= LEN_W'(PAGE_BYTES) &&
         cmd_len[c][3:0] == '0 && cmd_addr[c][3:0] == '0 && 32'(cmd_queue[c]) < NUM_QUEUES);
 
     cmd_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || ctx_abort[c])
-      cmd_valid[c] && !cmd_ready[c] |=> cmd_valid[c] && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    ) || ctx_abort[c]) cmd_valid[c] && !cmd_ready[c] |=> cmd_valid[c] && $stable(
         {cmd_addr[c], cmd_len[c], cmd_queue[c]}
     ));
 
     in_full_beats :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid[c] |-> in_nbytes[c] == STREAM_BYTES_W'(STREAM_W / 8));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) in_valid[c] |-> in_nbytes[c] == STREAM_BYTES_W'(STREAM_W / 8));
 
     in_closed_in_abort :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_abort[c] |-> !in_ready[c]);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctx_abort[c] |-> !in_ready[c]);
 
     // a burst is stored whole before its address goes out
     burst_stored :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      aw_grant[c] |-> (RING_W + 1)'(ring_write[c] - ring_issued[c]) >=
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) aw_grant[c] |-> (RING_W + 1)'(ring_write[c] - ring_issued[c]) >=
         (RING_W + 1)'(aw_entries[c]));
 
     ring_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (RING_W + 1)'(ring_write[c] - ring_read[c]) <= (RING_W + 1)'(RING) &&
-        (RING_W + 1)'(ring_issued[c] - ring_read[c]) <=
-        (RING_W + 1)'(ring_write[c] - ring_read[c]));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) (RING_W + 1)'(ring_write[c] - ring_read[c]) <= (RING_W + 1)'(RING) && (RING_W + 1)
+        '(ring_issued[c] - ring_read[c]) <= (RING_W + 1)'(ring_write[c] - ring_read[c]));
 
     err_from_response :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_err[c] |-> $past(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) ctx_err[c] |-> $past(
         b_fire && bid == CTX_ID[c] && bresp != AXI_RESP_OKAY
     ));
 
     abort_until_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $fell(
         ctx_abort[c]
     ) |-> $past(
         ctx_idle[c]
     ));
 
     idle_means_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_idle[c] |-> writes_by_id[CTX_ID[c]] == '0 && ring_write[c] == ring_read[c]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) ctx_idle[c] |-> writes_by_id[CTX_ID[c]] == '0 && ring_write[c] == ring_read[c]);
   end
 
 endmodule

@@ -96,103 +96,124 @@ module dpq_keccak_chk
 
   // command handshake
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !busy || done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> !busy || done);
   a_done_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> busy);
   a_done_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_ctx == current_ctx);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> done_ctx == current_ctx);
   a_done_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !done_flag);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> !done_flag);
   a_known_op :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> cmd_op <= 4'(KEC_SHAKE256));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_op <= 4'(KEC_SHAKE256));
   a_done_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(end_event));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> $past(end_event));
 
   // ends of a command
   a_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) squeeze_fire && squeeze_last |=> done);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_fire && squeeze_last |=> done);
   a_abort_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      busy && !done && abort[current_ctx] |=> done && !absorb_ready && !squeeze_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) busy && !done && abort[current_ctx] |=> done && !absorb_ready && !squeeze_valid);
   a_stop_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_SQUEEZE && unbounded && squeeze_stop |=> done && !squeeze_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase == PHASE_SQUEEZE && unbounded && squeeze_stop |=> done && !squeeze_valid);
   a_stop_low_at_squeeze :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      squeeze_entered && unbounded |-> !squeeze_stop || abort[current_ctx]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_entered && unbounded |-> !squeeze_stop || abort[current_ctx]);
 
   // absorb side
   a_absorb_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) absorb_ready |-> busy && !done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) absorb_ready |-> busy && !done);
   a_absorb_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) absorb_ready |-> !message_taken);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) absorb_ready |-> !message_taken);
   a_absorb_full_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      absorb_valid && !absorb_last |-> absorb_nbytes == FULL_BEAT);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) absorb_valid && !absorb_last |-> absorb_nbytes == FULL_BEAT);
   a_absorb_short_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      absorb_valid && absorb_last |-> absorb_nbytes <= FULL_BEAT);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) absorb_valid && absorb_last |-> absorb_nbytes <= FULL_BEAT);
   a_absorb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      absorb_valid && !absorb_ready && abort == '0 |=>
-      absorb_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) absorb_valid && !absorb_ready && abort == '0 |=> absorb_valid && $stable(
       {absorb_data, absorb_nbytes, absorb_last}
   ));
 
   // squeeze side
   a_squeeze_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) squeeze_valid |-> busy && !done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) squeeze_valid |-> busy && !done);
   a_squeeze_after_message :
-  assert property (@(posedge clk) disable iff (!rst_n) squeeze_valid |-> message_taken);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) squeeze_valid |-> message_taken);
   a_squeeze_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      squeeze_valid && !squeeze_ready && !abort[current_ctx] && !(unbounded && squeeze_stop) |=>
-      squeeze_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_valid && !squeeze_ready && !abort[current_ctx] &&
+      !(unbounded && squeeze_stop) |=> squeeze_valid && $stable(
       {squeeze_data, squeeze_nbytes, squeeze_last}
   ));
   a_squeeze_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      squeeze_valid |-> squeeze_nbytes != '0 && squeeze_nbytes <= FULL_BEAT &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_valid |-> squeeze_nbytes != '0 && squeeze_nbytes <= FULL_BEAT &&
       (squeeze_last || squeeze_nbytes == FULL_BEAT));
   a_squeeze_unbounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      squeeze_valid && unbounded |-> !squeeze_last);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_valid && unbounded |-> !squeeze_last);
   a_squeeze_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      squeeze_valid && !unbounded |->
-      beat_total <= out_length && squeeze_last == (beat_total == out_length));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_valid &&
+      !unbounded |-> beat_total <= out_length && squeeze_last == (beat_total == out_length));
 
   // internal invariants
   a_round_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      round < KECCAK_ROUND_W'(KECCAK_ROUNDS) && (active || round == '0));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) round < KECCAK_ROUND_W'(KECCAK_ROUNDS) && (active || round == '0));
   a_rate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      phase != PHASE_IDLE |-> rate_lanes inside {5'd9, 5'd17, 5'd21});
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase != PHASE_IDLE |-> rate_lanes inside {5'd9, 5'd17, 5'd21});
   a_write_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_ABSORB |-> write_lane < rate_lanes);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase == PHASE_ABSORB |-> write_lane < rate_lanes);
   a_out_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_lanes <= rate_lanes && (phase == PHASE_SQUEEZE || out_lanes == '0));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_lanes <= rate_lanes && (phase == PHASE_SQUEEZE || out_lanes == '0));
   a_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      phase != 2'd3 && (cmd_ready -> phase == PHASE_IDLE));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase != 2'd3 && (cmd_ready -> phase == PHASE_IDLE));
 
   // scenarios
   c_stop_withdraws :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      squeeze_valid && !squeeze_ready && unbounded && squeeze_stop);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) squeeze_valid && !squeeze_ready && unbounded && squeeze_stop);
   c_abort_absorbing :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_ABSORB && abort[current_ctx] && active);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase == PHASE_ABSORB && abort[current_ctx] && active);
   c_abort_squeezing :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_SQUEEZE && abort[current_ctx] && active);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) phase == PHASE_SQUEEZE && abort[current_ctx] && active);
   c_absorb_while_permuting :
-  cover property (@(posedge clk) disable iff (!rst_n) absorb_fire && active);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) absorb_fire && active);
   c_squeeze_while_permuting :
-  cover property (@(posedge clk) disable iff (!rst_n) squeeze_fire && active);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) squeeze_fire && active);
 
 endmodule
 

@@ -81,15 +81,19 @@ module dpq_keystore_chk
     assign leak[port] = (rsp_data[port] != '0) && !(rsp_valid[port] && read_allowed_q[port]);
 
     assert_isolation :
-    assert property (@(posedge clk) disable iff (!rst_n) !leak[port]);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !leak[port]);
 
     assert_one_response :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] == $past(accepted[port]));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) rsp_valid[port] == $past(
+        accepted[port]
+    ));
 
     assert_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[port] && !req_ready[port] |=> req_valid[port]
-        && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) req_valid[port] && !req_ready[port] |=> req_valid[port] && $stable(
         req_op[port]
     ) && $stable(
         req_slot[port]
@@ -104,7 +108,7 @@ module dpq_keystore_chk
     ));
 
     assert_ready_after_init :
-    assert property (@(posedge clk) disable iff (!rst_n) req_ready[port] |-> init_done);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) req_ready[port] |-> init_done);
   end
 
   always_ff @(posedge clk) begin
@@ -133,18 +137,18 @@ module dpq_keystore_chk
   assign stray_write = ram_en && ram_we && (ram_wdata != '0) && (commit_allowed == '0);
 
   assert_commit_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) !stray_write);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !stray_write);
 
   assert_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({bind_taken, accepted}));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0({bind_taken, accepted}));
 
   assert_bind_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) bind_ready |-> init_done);
 
   assert_bind_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bind_valid && !bind_ready |=> bind_valid
-      && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bind_valid && !bind_ready |=> bind_valid && $stable(
       bind_slot
   ) && $stable(
       bind_queue
@@ -161,30 +165,34 @@ module dpq_keystore_chk
   end
 
   assert_bind_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bind_taken && (int'(bind_slot) < NUM_KEY_SLOTS) |=>
-      (generation[bind_slot_q] == bind_gen_q + 1'b1) && !full[bind_slot_q]
-      && (bound[bind_slot_q] == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bind_taken &&
+      (int'(bind_slot) < NUM_KEY_SLOTS) |=> (generation[bind_slot_q] == bind_gen_q + 1'b1) &&
+      !full[bind_slot_q] && (bound[bind_slot_q] == $past(
       bind_attach
   )));
 
   assert_init_scrub :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> ram_en && ram_we && (ram_wdata == '0));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !init_done |-> ram_en && ram_we && (ram_wdata == '0));
 
   // coverage
   cover_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_allowed != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) commit_allowed != '0);
   cover_commit_denied :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_denied != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) commit_denied != '0);
   cover_commit_rebound :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_stale != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) commit_stale != '0);
   cover_key_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) empty_read != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) empty_read != '0);
   cover_read :
-  cover property (@(posedge clk) disable iff (!rst_n) read_allowed != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) read_allowed != '0);
   cover_bind_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) bind_valid && !bind_ready && accepted != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bind_valid && !bind_ready && accepted != '0);
 
 endmodule
 

@@ -83,15 +83,15 @@ module dpq_poly_chk
   end
 
   a_op_known :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> op_known(accept_op))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> op_known(accept_op))
   else $error("poly: unknown operation %0d", cmd_op);
 
   a_slots_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> slots_in_range)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> slots_in_range)
   else $error("poly: slot out of range");
 
   a_slots_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> slots_legal)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> slots_legal)
   else $error("poly: slots %0d %0d %0d break the bank rule", cmd_slot_a, cmd_slot_b, cmd_slot_c);
 
   // one access per bank and cycle
@@ -106,20 +106,22 @@ module dpq_poly_chk
 
   for (genvar port = 0; port < BANKS; port++) begin : g_bank
     a_one_read :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_hits[port]))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(read_hits[port]))
     else $error("poly: two reads of bank %0d in one cycle", port);
 
     a_one_write :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_hits[port]))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(write_hits[port]))
     else $error("poly: two writes of bank %0d in one cycle", port);
 
     a_reduced :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_en[port] |-> wr_data[port] < COEF_LIMIT)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) wr_en[port] |-> wr_data[port] < COEF_LIMIT)
     else $error("poly: bank %0d written with %0d", port, wr_data[port]);
   end
 
   a_one_route :
-  assert property (@(posedge clk) disable iff (!rst_n) !(route_early && route_late))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(route_early && route_late))
   else $error("poly: base-case and butterfly results meet at the write ports");
 
   // partition lock covers every access of a transform, add or subtract
@@ -141,11 +143,11 @@ module dpq_poly_chk
       (lock[write_lock_ctx_q] && wr_part == write_lock_ctx_q);
 
   a_read_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) read_lock_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) read_lock_ok)
   else $error("poly: read without the partition lock");
 
   a_write_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) write_lock_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) write_lock_ok)
   else $error("poly: write without the partition lock");
 
   // done follows the command's last write by one cycle
@@ -157,11 +159,11 @@ module dpq_poly_chk
   end
 
   a_done_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done == final_route_q[1])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done == final_route_q[1])
   else $error("poly: done not one cycle after the last write");
 
   a_flag_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> !cmd_done_flag)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> !cmd_done_flag)
   else $error("poly: done_flag set");
 
   // reset leaves the ports quiet
@@ -205,35 +207,42 @@ module dpq_poly_chk
   end
 
   a_done_open :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> count_q != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> count_q != '0)
   else $error("poly: done without a command");
 
   a_done_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> cmd_done_ctx == open_ctx_q[head_q])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) pop |-> cmd_done_ctx == open_ctx_q[head_q])
   else $error("poly: done for context %0d out of order", cmd_done_ctx);
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> count_q < FIFO_LIMIT)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> count_q < FIFO_LIMIT)
   else $error("poly: more than %0d commands open", FIFO_DEPTH);
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |-> open_age < DONE_BOUND)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) count_q != '0 |-> open_age < DONE_BOUND)
   else $error("poly: no done within %0d cycles of a command", DONE_BOUND);
 
   a_lock_released :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q == '0 |-> lock == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) count_q == '0 |-> lock == '0)
   else $error("poly: lock held with no command open");
 
   // coverage
   cover_command_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_valid && !cmd_ready);
   cover_command_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && count_q != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) accept && count_q != '0);
   cover_abort_running :
-  cover property (@(posedge clk) disable iff (!rst_n) count_q != '0 && cmd_abort[open_ctx_q[head_q]]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) count_q != '0 && cmd_abort[open_ctx_q[head_q]]);
   cover_both_contexts :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      accept && count_q != '0 && cmd_ctx != open_ctx_q[head_q]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept && count_q != '0 && cmd_ctx != open_ctx_q[head_q]);
 
 endmodule
 

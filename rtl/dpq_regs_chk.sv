@@ -70,11 +70,15 @@ module dpq_regs_chk
 
   // responses hold until taken
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bvalid && !bready |=> bvalid && $stable(
       bresp
   ));
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rvalid && !rready |=> rvalid && $stable(
       rresp
   ) && $stable(
       rdata
@@ -82,38 +86,53 @@ module dpq_regs_chk
 
   // one response for each request
   a_b_after_aw_and_w :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bvalid |-> writes_open != '0 && data_open != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bvalid |-> writes_open != '0 && data_open != '0);
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_open != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rvalid |-> reads_open != '0);
   a_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2 && data_open <= 2);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) writes_open <= 2 && data_open <= 2);
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) reads_open <= 2);
   a_resp_codes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!bvalid || bresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR})
-      && (!rvalid || rresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR}));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (!bvalid || bresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR}) &&
+      (!rvalid || rresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR}));
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid && rresp == AXI_RESP_SLVERR |-> rdata == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rvalid && rresp == AXI_RESP_SLVERR |-> rdata == '0);
 
   // interrupt status bits are set by their pulses only
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_irq
     a_done_sets :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        done_pulse[queue] |=> irq_status[queue][IRQ_DONE_BIT]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) done_pulse[queue] |=> irq_status[queue][IRQ_DONE_BIT]);
     a_error_sets :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        error_pulse[queue] |=> irq_status[queue][IRQ_ERROR_BIT]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) error_pulse[queue] |=> irq_status[queue][IRQ_ERROR_BIT]);
     a_done_rises :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $rose(
         irq_status[queue][IRQ_DONE_BIT]
     ) |-> $past(
         done_pulse[queue]
     ));
     a_error_rises :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $rose(
         irq_status[queue][IRQ_ERROR_BIT]
     ) |-> $past(
         error_pulse[queue]
@@ -122,23 +141,27 @@ module dpq_regs_chk
 
   // a restart reaches only a halted, idle queue
   a_restart_halted :
-  assert property (@(posedge clk) disable iff (!rst_n) restart != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) restart != '0 |-> $past(
       restart & ~(halted & ~busy)
   ) == '0);
   a_restart_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(restart));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(restart));
 
   // the producer index has no bit above bit n, also right after a size change
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_index
     a_doorbell_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (doorbell[queue] & ~IDX_W'((32'd2 << ring_log2[queue]) - 32'd1)) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) (doorbell[queue] & ~IDX_W'((32'd2 << ring_log2[queue]) - 32'd1)) == '0);
   end
 
   // slot command handshake
   a_bind_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bind_valid && !bind_ready |=> bind_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bind_valid && !bind_ready |=> bind_valid && $stable(
       bind_slot
   ) && $stable(
       bind_queue
@@ -147,11 +170,11 @@ module dpq_regs_chk
   ));
 
   c_same_cycle_read_write :
-  cover property (@(posedge clk) disable iff (!rst_n) b_fire && r_fire);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) b_fire && r_fire);
   c_slverr_write :
-  cover property (@(posedge clk) disable iff (!rst_n) b_fire && bresp == AXI_RESP_SLVERR);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) b_fire && bresp == AXI_RESP_SLVERR);
   c_slverr_read :
-  cover property (@(posedge clk) disable iff (!rst_n) r_fire && rresp == AXI_RESP_SLVERR);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) r_fire && rresp == AXI_RESP_SLVERR);
 
 endmodule
 

@@ -113,21 +113,27 @@ module dpq_sampler_chk
 
   // command handshake
   done_has_command :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> pending_q);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> pending_q);
   done_context :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_done_ctx == pending_ctx_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done |-> cmd_done_ctx == pending_ctx_q);
   done_flag_low :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> !cmd_done_flag);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> !cmd_done_flag);
   one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !pending_q || cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> !pending_q || cmd_done);
   valid_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> cmd_op == SMP_NTT || cmd_op == SMP_CBD);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_op == SMP_NTT || cmd_op == SMP_CBD);
   valid_eta :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept && cmd_op == SMP_CBD |-> cmd_eta == 2'd2 || cmd_eta == 2'd3);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept && cmd_op == SMP_CBD |-> cmd_eta == 2'd2 || cmd_eta == 2'd3);
   valid_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> cmd_slot < SLOT_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) accept |-> cmd_slot < SLOT_W'(SLOTS));
 
   // reset quiet
   reset_quiet :
@@ -135,74 +141,92 @@ module dpq_sampler_chk
 
   // byte stream
   beat_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) beat |-> pending_q);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat |-> pending_q);
   beat_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat |-> bytes_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) beat |-> bytes_nbytes == STREAM_BYTES_W'(BEAT_BYTES));
   no_beat_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) squeeze_stop |-> !bytes_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) squeeze_stop |-> !bytes_ready);
   source_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bytes_wait_q |-> bytes_valid && bytes_data == bytes_data_q && bytes_nbytes == bytes_nbytes_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bytes_wait_q |-> bytes_valid && bytes_data == bytes_data_q && bytes_nbytes == bytes_nbytes_q);
 
   // squeeze stop
   stop_only_ntt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && !stop_q && squeeze_stop |-> pending_ntt_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) live_q && !stop_q && squeeze_stop |-> pending_ntt_q);
   stop_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && stop_q && !squeeze_stop |-> accept_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) live_q && stop_q && !squeeze_stop |-> accept_q);
   stop_before_ntt_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done && pending_ntt_q |-> squeeze_stop);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && pending_ntt_q |-> squeeze_stop);
 
   // scratchpad writes
   write_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> pending_q && !cmd_done);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_valid |-> pending_q && !cmd_done);
   cbd_write_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !pending_ntt_q |-> wr_en == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_valid && !pending_ntt_q |-> wr_en == '1);
 
   // SampleNTT makes one write request for every six bytes, with or without lanes, and ends on a
   // SHAKE128 block boundary, so its write traffic and its length follow the block count only
   ntt_whole_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && pending_ntt_q && !cut_seen_q |->
-      requests_q != '0 && requests_q % REQUEST_COUNT_W'(BLOCK_REQUESTS) == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && pending_ntt_q &&
+      !cut_seen_q |-> requests_q != '0 && requests_q % REQUEST_COUNT_W'(BLOCK_REQUESTS) == '0);
   cbd_requests :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && !pending_ntt_q && !cut_seen_q |-> requests_q == REQUEST_COUNT_W'(CBD_REQUESTS));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_done && !pending_ntt_q && !cut_seen_q |-> requests_q == REQUEST_COUNT_W'(CBD_REQUESTS));
   write_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_wait_q |-> wr_valid && wr_part == wr_part_q && wr_slot == wr_slot_q &&
-      wr_en == wr_en_q && wr_addr == wr_addr_q && wr_data == wr_data_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_wait_q |-> wr_valid && wr_part == wr_part_q && wr_slot == wr_slot_q && wr_en == wr_en_q &&
+      wr_addr == wr_addr_q && wr_data == wr_data_q);
   no_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) !rd_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !rd_valid);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     value_below_q :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid && wr_en[lane] |-> wr_data[lane] < COEF_W'(Q));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) wr_valid && wr_en[lane] |-> wr_data[lane] < COEF_W'(Q));
     assign wr_bank[lane] = spad_bank(wr_slot, wr_addr[lane]);
     for (genvar other = lane + 1; other < LANES; other++) begin : g_other
       distinct_banks :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wr_valid && wr_en[lane] && wr_en[other] |->
-          wr_bank[lane] != wr_bank[other]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) wr_valid && wr_en[lane] && wr_en[other] |-> wr_bank[lane] != wr_bank[other]);
     end
   end
 
   // internal bounds
   window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) window_count <= COUNT_W'(WINDOW_BYTES));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) window_count <= COUNT_W'(WINDOW_BYTES));
   index_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) index <= (SADDR_W + 1)'(N));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) index <= (SADDR_W + 1)'(N));
 
   // coverage
   cover_write_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_valid && !wr_ready);
   cover_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) live_q && !stop_q && squeeze_stop);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) live_q && !stop_q && squeeze_stop);
   cover_empty_request :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready && wr_en == '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_valid && wr_ready && wr_en == '0);
 
 endmodule
 

@@ -143,7 +143,9 @@ module dpq_sched_chk
   endfunction
 
   a_charge_table :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job_valid |-> $past(
       charge
   ) && int'($past(
       charge_amount
@@ -151,12 +153,13 @@ module dpq_sched_chk
       job_opcode, job_pset, job_key_slot
   ));
   a_charge_only_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n) charge |=> job_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) charge |=> job_valid);
 
   // ring order, exactly once
   a_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      consume |-> head[consume_queue] == expected[consume_queue]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) consume |-> head[consume_queue] == expected[consume_queue]);
   logic consumed;
   logic [QUEUE_SEL_W-1:0] consumed_queue;
   logic [IDX_W-1:0] consumed_index;
@@ -167,30 +170,38 @@ module dpq_sched_chk
   end
 
   a_job_is_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> consumed && job_index == consumed_index
-      && job_queue == QUEUE_W'(consumed_queue));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job_valid |-> consumed && job_index == consumed_index &&
+      job_queue == QUEUE_W'(consumed_queue));
 
   // one descriptor per grant
   a_no_grant_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !grant_open);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) grant |-> !grant_open);
   a_consume_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) (consume || cancel) |-> grant_open);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (consume || cancel) |-> grant_open);
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(consume && cancel));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(consume && cancel));
 
   // the pointer moves only while a context is free
   a_pointer_needs_context :
-  assert property (@(posedge clk) disable iff (!rst_n) pointer != $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
+      rst_n
+  ) && pointer != $past(
       pointer
   ) |-> $past(
       ctx_free != '0
   ));
   a_grant_needs_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant || refill) |-> ctx_free != '0 && init_done);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (grant || refill) |-> ctx_free != '0 && init_done);
   a_grant_or_refill :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant && refill));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(grant && refill));
 
   // at most two dispatched and not completed
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
@@ -199,37 +210,48 @@ module dpq_sched_chk
     assign mask = index_mask(ring_log2[queue]);
     always_ff @(posedge clk) mask_last <= mask;
     a_two_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ring_log2[queue] != '0 |-> ((head[queue] - cpl_index[queue]) & mask) <= IDX_W'(2));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) ring_log2[queue] != '0 |-> ((head[queue] - cpl_index[queue]) & mask) <= IDX_W'(2));
     a_halt_when_drained :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $rose(
         halted[queue]
     ) |-> !fetching[queue] && !cpl_pending[queue] &&
         !(ctx_busy[0] && ctx_queue[0] == QUEUE_SEL_W'(queue)) &&
         !(ctx_busy[1] && ctx_queue[1] == QUEUE_SEL_W'(queue)));
     a_error_with_halt :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        error_pulse[queue] |-> halted[queue] && !$past(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) error_pulse[queue] |-> halted[queue] && !$past(
         halted[queue]
     ));
     a_halted_holds_nothing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        halted[queue] |-> !held_valid[queue] && !busy[queue]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) halted[queue] |-> !held_valid[queue] && !busy[queue]);
 
     // the head may keep the old size's bits only in the cycle after a size change
     a_head_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n) (head[queue] & ~(mask | mask_last)) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) (head[queue] & ~(mask | mask_last)) == '0);
     a_job_index_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        job_valid && job_queue == QUEUE_W'(queue) |-> (job_index & ~mask) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) job_valid && job_queue == QUEUE_W'(queue) |-> (job_index & ~mask) == '0);
   end
 
   // fetch requests
   a_fetch_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fetch_valid |-> init_done);
   a_fetch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_valid && !fetch_ready |=> fetch_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fetch_valid && !fetch_ready |=> fetch_valid && $stable(
       fetch_addr
   ) && $stable(
       fetch_len
@@ -237,52 +259,58 @@ module dpq_sched_chk
       fetch_queue_out
   ));
   a_fetch_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_issue |-> !held_valid[fetch_queue] && !fetching[fetch_queue]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fetch_issue |-> !held_valid[fetch_queue] && !fetching[fetch_queue]);
   a_fetch_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_valid && fetch_ready |-> fetch_len == LEN_W'(DESC_BYTES)
-      && fetch_addr == desc_base[fetch_queue_out[QUEUE_SEL_W-1:0]]
-      + entry_offset(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fetch_valid && fetch_ready |-> fetch_len == LEN_W'(DESC_BYTES) &&
+      fetch_addr == desc_base[fetch_queue_out[QUEUE_SEL_W-1:0]] + entry_offset(
       head[fetch_queue_out[QUEUE_SEL_W-1:0]], ring_log2[fetch_queue_out[QUEUE_SEL_W-1:0]]
   ));
   a_beats_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> fetch_outstanding);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) data_valid |-> fetch_outstanding);
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      data_valid && data_ready |-> data_last == (beat == 3'd7));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) data_valid && data_ready |-> data_last == (beat == 3'd7));
 
   // key checks
   a_key_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      key_valid && !key_ready |=> key_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) key_valid && !key_ready |=> key_valid && $stable(
       key_slot
   ) && $stable(
       key_queue
   ));
   a_key_one :
-  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> !key_open);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) key_valid |-> !key_open);
   a_key_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      key_rsp |-> key_open || (key_valid && key_ready));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) key_rsp |-> key_open || (key_valid && key_ready));
 
   // hand-off and abort
   a_handoff_free :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> ctx_free[job_ctx]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_valid |-> ctx_free[job_ctx]);
   a_handoff_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> !(ctx_busy[!job_ctx] && ctx_queue[!job_ctx] == job_queue[QUEUE_SEL_W-1:0]
-      && (job_fence || (job_key_slot && ctx_key_slot[!job_ctx]
-      && ctx_slot[!job_ctx] == job_slot))));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job_valid |->
+      !(ctx_busy[!job_ctx] && ctx_queue[!job_ctx] == job_queue[QUEUE_SEL_W-1:0] &&
+        (job_fence || (job_key_slot && ctx_key_slot[!job_ctx] && ctx_slot[!job_ctx] == job_slot))));
   a_abort_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (abort & ~ctx_busy) == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (abort & ~ctx_busy) == '0);
   a_end_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> ctx_busy[end_ctx]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) end_valid |-> ctx_busy[end_ctx]);
 
   // records
   a_record_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && !rec_ready |=> rec_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid && !rec_ready |=> rec_valid && $stable(
       rec
   ));
 
@@ -359,31 +387,40 @@ module dpq_sched_chk
   end
 
   a_rotation_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> rotation == (offered_before != '0));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) grant |-> rotation == (offered_before != '0));
   a_rotation_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && rotation |-> pick == rotation_next);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) grant && rotation |-> pick == rotation_next);
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_order
     a_largest_key :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        grant && !rotation && considered[queue] |-> key[queue] <= key[pick]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) grant && !rotation && considered[queue] |-> key[queue] <= key[pick]);
   end
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> eligible_last[pick]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) grant |-> eligible_last[pick]);
   a_refill_in_debt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refill |-> eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) refill |-> eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
 
   c_rotation_grant :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      grant && rotation && (eligible_last & ~pass) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) grant && rotation && (eligible_last & ~pass) != '0);
   c_key_over_pointer :
-  cover property (@(posedge clk) disable iff (!rst_n) grant && !rotation && pick != pointer_next);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) grant && !rotation && pick != pointer_next);
   c_fence_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_fence);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) job_valid && job_fence);
   c_refill :
-  cover property (@(posedge clk) disable iff (!rst_n) refill);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) refill);
   c_cancel :
-  cover property (@(posedge clk) disable iff (!rst_n) cancel);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cancel);
 
 endmodule
 

@@ -51,29 +51,37 @@ module dpq_sched_deficit_chk
     // a refill uses a new quantum two cycles after it arrives, and a balance above the new cap
     // is clamped in the cycle after that
     a_below_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) current <= cap_3);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) current <= cap_3);
     // the key tree settles from the cycle before a balance moves
     a_change_marked :
-    assert property (@(posedge clk) disable iff (!rst_n) current != last |-> $past(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && current != last |-> $past(
         updated
     ) || $past(
         restart[queue]
     ));
     a_idle_capped_at_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        refill && !backlogged[queue] |=> current <= 0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) refill && !backlogged[queue] |=> current <= 0);
     a_restart_zeroes :
-    assert property (@(posedge clk) disable iff (!rst_n) restart[queue] |=> current == 0);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) restart[queue] |=> current == 0);
     a_refill_adds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        refill && backlogged[queue] |=> current > last || current == cap_2);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) refill && backlogged[queue] |=> current > last || current == cap_2);
 
     c_refill_caps :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        refill && backlogged[queue] && current >= 0);
+    cover property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) refill && backlogged[queue] && current >= 0);
     c_idle_capped :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        refill && !backlogged[queue] && current < 0 && longint'(current) + longint'(cap) > 0);
+    cover property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) refill && !backlogged[queue] && current < 0 && longint'(current) + longint'(cap) > 0);
   end
 
   // a charge lands exactly, scaled by the weight, four cycles later
@@ -99,27 +107,32 @@ module dpq_sched_deficit_chk
   end
 
   a_charge_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      charge_age[CHARGE_DELAY-1] |-> longint'(balance[charged_queue])
-      == ((charged_expect < BALANCE_MIN) ? BALANCE_MIN : charged_expect));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) charge_age[CHARGE_DELAY-1] |-> longint'(balance[charged_queue]) ==
+      ((charged_expect < BALANCE_MIN) ? BALANCE_MIN : charged_expect));
 
   a_corrections_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) correct |-> pending < 2'd2);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) correct |-> pending < 2'd2);
   a_one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(refill && charge));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(refill && charge));
   a_quiet_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !refill && !charge);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) busy |-> !refill && !charge);
 
   c_correction_refunds :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      correct && correct_cycles < CYCLE_W'(correct_charge));
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) correct && correct_cycles < CYCLE_W'(correct_charge));
   c_correction_charges :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      correct && correct_cycles > CYCLE_W'(correct_charge));
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) correct && correct_cycles > CYCLE_W'(correct_charge));
   c_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) restart != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) restart != '0);
   c_charge_in_debt :
-  cover property (@(posedge clk) disable iff (!rst_n) charge && balance[charge_queue] < 0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) charge && balance[charge_queue] < 0);
 
   logic unused_chk;
   assign unused_chk = ^correct_queue;

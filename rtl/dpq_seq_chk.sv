@@ -187,22 +187,26 @@ module dpq_seq_chk
 
   for (genvar unit = 0; unit < COMMAND_UNITS; unit++) begin : g_unit
     // the scoreboard keeps hazards out of the units
-    assert property (@(posedge clk) disable iff (!rst_n) fresh[unit] |-> !hazard[unit])
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fresh[unit] |-> !hazard[unit])
     else $error("unit %0d got a command that conflicts with a running one", unit);
 
     // a unit serves one context at a time
-    assert property (@(posedge clk) disable iff (!rst_n) fresh[unit] |-> !mixed[unit])
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fresh[unit] |-> !mixed[unit])
     else $error("unit %0d got commands of both contexts", unit);
 
-    assert property (@(posedge clk) disable iff (!rst_n) done[unit] |-> live_valid_q[unit][0])
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) done[unit] |-> live_valid_q[unit][0])
     else $error("unit %0d ended a command it never took", unit);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        done[unit] |-> done_ctx[unit] == live_q[unit][0].ctx)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) done[unit] |-> done_ctx[unit] == live_q[unit][0].ctx)
     else $error("unit %0d ended a command of the wrong context", unit);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[unit] && !ready[unit] |=> valid[unit] && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) valid[unit] && !ready[unit] |=> valid[unit] && $stable(
         command[unit]
     ))
     else $error("unit %0d command changed while waiting", unit);
@@ -210,30 +214,43 @@ module dpq_seq_chk
 
   // ownership
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_owner
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(ctx_issue[0] && ctx_need[0][unit] && ctx_issue[1] && ctx_need[1][unit]))
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) !(ctx_issue[0] && ctx_need[0][unit] && ctx_issue[1] && ctx_need[1][unit]))
     else $error("both contexts took unit %0d", unit);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_issue[0] && ctx_need[0][unit] && owner_valid[unit] |-> owner[unit] == 1'b0)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) ctx_issue[0] && ctx_need[0][unit] && owner_valid[unit] |-> owner[unit] == 1'b0)
     else $error("context 0 used unit %0d owned by context 1", unit);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_issue[1] && ctx_need[1][unit] && owner_valid[unit] |-> owner[unit] == 1'b1)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) ctx_issue[1] && ctx_need[1][unit] && owner_valid[unit] |-> owner[unit] == 1'b1)
     else $error("context 1 used unit %0d owned by context 0", unit);
   end
 
   // job ends
-  assert property (@(posedge clk) disable iff (!rst_n) job.end_valid |-> wr_idle[job.end_ctx])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job.end_valid |-> wr_idle[job.end_ctx])
   else $error("job ended with writes outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) job.valid |-> job.ctx_free[job.ctx])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job.valid |-> job.ctx_free[job.ctx])
   else $error("job handed to a busy context");
 
-  assert property (@(posedge clk) disable iff (!rst_n) job.valid |=> !job.ctx_free[$past(job.ctx)])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job.valid |=> !job.ctx_free[$past(
+      job.ctx
+  )])
   else $error("context stayed free after taking a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n) job.end_valid |-> !job.ctx_free[job.end_ctx])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) job.end_valid |-> !job.ctx_free[job.end_ctx])
   else $error("free context ended a job");
 
   // reset
@@ -242,12 +259,15 @@ module dpq_seq_chk
                    !cod_cmd.valid)
   else $error("sequencer output active in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) drbg_ready |-> owner_valid[UNIT_DRBG])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) drbg_ready |-> owner_valid[UNIT_DRBG])
   else $error("drbg ready without a randomness command");
 
   // streams hold while they wait, except when an abort cuts them
-  assert property (@(posedge clk) disable iff (!rst_n || dma_abort != '0)
-      kec_absorb.valid && !kec_absorb.ready |=> kec_absorb.valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || dma_abort != '0) kec_absorb.valid && !kec_absorb.ready |=> kec_absorb.valid && $stable(
       kec_absorb.data
   ) && $stable(
       kec_absorb.last
@@ -256,31 +276,35 @@ module dpq_seq_chk
   ))
   else $error("absorb stream changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!rst_n || dma_abort != '0)
-      smp_bytes.valid && !smp_bytes.ready && !kec_stop |=> smp_bytes.valid &&
-      $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || dma_abort != '0) smp_bytes.valid && !smp_bytes.ready &&
+      !kec_stop |=> smp_bytes.valid && $stable(
       smp_bytes.data
   ))
   else $error("sampler stream changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!rst_n || dma_abort != '0)
-      cod_in.valid && !cod_in.ready |=> cod_in.valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || dma_abort != '0) cod_in.valid && !cod_in.ready |=> cod_in.valid && $stable(
       cod_in.data
   ) && $stable(
       cod_in.last
   ))
   else $error("codec input stream changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!rst_n || dma_abort[0])
-      wr0_data.valid && !wr0_data.ready |=> wr0_data.valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || dma_abort[0]) wr0_data.valid && !wr0_data.ready |=> wr0_data.valid && $stable(
       wr0_data.data
   ) && $stable(
       wr0_data.last
   ))
   else $error("context 0 write stream changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!rst_n || dma_abort[1])
-      wr1_data.valid && !wr1_data.ready |=> wr1_data.valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || dma_abort[1]) wr1_data.valid && !wr1_data.ready |=> wr1_data.valid && $stable(
       wr1_data.data
   ) && $stable(
       wr1_data.last
@@ -301,64 +325,83 @@ module dpq_seq_chk
 
   // every command port serves both contexts
   c_keccak_ctx0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b0);
   c_keccak_ctx1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_KECCAK] && command[UNIT_KECCAK].ctx == 1'b1);
   c_sampler_ctx0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b0);
   c_sampler_ctx1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_SAMPLER] && command[UNIT_SAMPLER].ctx == 1'b1);
   c_poly_ctx0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b0);
   c_poly_ctx1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_POLY] && command[UNIT_POLY].ctx == 1'b1);
   c_codec_ctx0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b0);
   c_codec_ctx1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire[UNIT_CODEC] && command[UNIT_CODEC].ctx == 1'b1);
   c_drbg_ctx0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b0);
   c_drbg_ctx1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) drbg_valid && drbg_ready && owner[UNIT_DRBG] == 1'b1);
   c_key_request :
-  cover property (@(posedge clk) disable iff (!rst_n) key_req_valid && key_req_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) key_req_valid && key_req_ready);
 
   // aborts in each phase, and the commands they cut off
   c_abort_running :
-  cover property (@(posedge clk) disable iff (!rst_n) (abort_start & $past(ctx_in_run)) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (abort_start & $past(
+      ctx_in_run
+  )) != '0);
   c_abort_finishing :
-  cover property (@(posedge clk) disable iff (!rst_n) (abort_start & $past(ctx_in_finish)) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (abort_start & $past(
+      ctx_in_finish
+  )) != '0);
   c_abort_cuts_keccak :
-  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_KECCAK]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cut[UNIT_KECCAK]);
   c_abort_cuts_sampler :
-  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_SAMPLER]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cut[UNIT_SAMPLER]);
   c_abort_cuts_poly :
-  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_POLY]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cut[UNIT_POLY]);
   c_abort_cuts_codec :
-  cover property (@(posedge clk) disable iff (!rst_n) cut[UNIT_CODEC]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cut[UNIT_CODEC]);
   c_abort_cuts_drbg_wait :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      owner_valid[UNIT_DRBG] && abort_start[owner[UNIT_DRBG]] && !drbg_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) owner_valid[UNIT_DRBG] && abort_start[owner[UNIT_DRBG]] && !drbg_valid);
 
   // two jobs at once
   c_both_running :
-  cover property (@(posedge clk) disable iff (!rst_n) ctx_running == '1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ctx_running == '1);
   c_both_served :
-  cover property (@(posedge clk) disable iff (!rst_n) serving == '1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) serving == '1);
 
   // issue held back by the scoreboard
   c_scoreboard_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) (ctx_in_run & ctx_stalled) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) (ctx_in_run & ctx_stalled) != '0);
 
 endmodule
 

@@ -131,27 +131,33 @@ module dpq_spad_chk
   // stream port rules
   for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     assert_wr_lanes_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_wr_valid[client] |-> lanes_apart(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_wr_valid[client] |-> lanes_apart(
         stream_wr_en[client], stream_wr_slot[client], stream_wr_addr[client]
     ));
 
     assert_rd_lanes_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_rd_valid[client] |-> lanes_apart(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_rd_valid[client] |-> lanes_apart(
         '1, stream_rd_slot[client], stream_rd_addr[client]
     ));
 
     assert_wr_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_wr_valid[client] |-> stream_wr_slot[client] < SLOT_W'(SLOTS));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_wr_valid[client] |-> stream_wr_slot[client] < SLOT_W'(SLOTS));
 
     assert_rd_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_rd_valid[client] |-> stream_rd_slot[client] < SLOT_W'(SLOTS));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_rd_valid[client] |-> stream_rd_slot[client] < SLOT_W'(SLOTS));
 
     assert_wr_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_wr_valid[client] && !stream_wr_ready[client] |=> stream_wr_valid[client]
-        && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_wr_valid[client] && !stream_wr_ready[client] |=> stream_wr_valid[client] && $stable(
         stream_wr_part[client]
     ) && $stable(
         stream_wr_slot[client]
@@ -164,9 +170,9 @@ module dpq_spad_chk
     ));
 
     assert_rd_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_rd_valid[client] && !stream_rd_ready[client] |=> stream_rd_valid[client]
-        && $stable(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_rd_valid[client] && !stream_rd_ready[client] |=> stream_rd_valid[client] && $stable(
         stream_rd_part[client]
     ) && $stable(
         stream_rd_slot[client]
@@ -176,101 +182,136 @@ module dpq_spad_chk
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assert_wr_reduced :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          stream_wr_valid[client] && stream_wr_en[client][lane] |->
-          stream_wr_data[client][lane] < COEF_W'(Q));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) stream_wr_valid[client] &&
+          stream_wr_en[client][lane] |-> stream_wr_data[client][lane] < COEF_W'(Q));
     end
 
     // queues and response buffer
     assert_write_queue_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) (wq_push[client] & wq_full[client]) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) (wq_push[client] & wq_full[client]) == '0);
 
     assert_read_queue_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) (rq_push[client] & rq_full[client]) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) (rq_push[client] & rq_full[client]) == '0);
 
     assert_response_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        response_count[client] <= RESPONSE_COUNT_W'(RESPONSES));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) response_count[client] <= RESPONSE_COUNT_W'(RESPONSES));
 
     assert_response_owed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_rsp_valid[client] |-> response_count[client] != '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) stream_rsp_valid[client] |-> response_count[client] != '0);
   end
 
   // bank ports
   for (genvar part = 0; part < NUM_CTX; part++) begin : g_part
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       assert_poly_read_served :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_en[bank] && (rd_part == 1'(part)) |->
-          bank_rd_en[part][bank] && (bank_rd_row[part][bank] == rd_row[bank])
-          && (stream_rd_grant[part][bank] == '0));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) rd_en[bank] && (rd_part == 1'(part)) |-> bank_rd_en[part][bank] &&
+          (bank_rd_row[part][bank] == rd_row[bank]) && (stream_rd_grant[part][bank] == '0));
 
       assert_poly_write_served :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wr_en[bank] && (wr_part == 1'(part)) |->
-          bank_wr_en[part][bank] && (bank_wr_row[part][bank] == wr_row[bank])
-          && (bank_wr_data[part][bank] == wr_data[bank])
-          && (stream_wr_grant[part][bank] == '0) && !scrub_busy[part]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) wr_en[bank] && (wr_part == 1'(part)) |-> bank_wr_en[part][bank] && (
+          bank_wr_row[part][bank] == wr_row[bank]) && (bank_wr_data[part][bank] == wr_data[bank]) &&
+          (stream_wr_grant[part][bank] == '0) && !scrub_busy[part]);
 
       assert_stream_read_open :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          stream_rd_grant[part][bank] != '0 |-> !lock[part] && !scrub_busy[part]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) stream_rd_grant[part][bank] != '0 |-> !lock[part] && !scrub_busy[part]);
 
       assert_stream_write_open :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          stream_wr_grant[part][bank] != '0 |-> !lock[part] && !scrub_busy[part]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) stream_wr_grant[part][bank] != '0 |-> !lock[part] && !scrub_busy[part]);
 
       assert_one_stream_read :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stream_rd_grant[part][bank]));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) $onehot0(
+          stream_rd_grant[part][bank]
+      ));
 
       assert_one_stream_write :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stream_wr_grant[part][bank]));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) $onehot0(
+          stream_wr_grant[part][bank]
+      ));
 
       assert_bank_write_reduced :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          bank_wr_en[part][bank] |-> bank_wr_data[part][bank] < COEF_W'(Q));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) bank_wr_en[part][bank] |-> bank_wr_data[part][bank] < COEF_W'(Q));
 
       assert_bank_read_row :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          bank_rd_en[part][bank] |-> bank_rd_row[part][bank] < ROW_W'(BANK_ROWS));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) bank_rd_en[part][bank] |-> bank_rd_row[part][bank] < ROW_W'(BANK_ROWS));
 
       assert_bank_write_row :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          bank_wr_en[part][bank] |-> bank_wr_row[part][bank] < ROW_W'(BANK_ROWS));
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) bank_wr_en[part][bank] |-> bank_wr_row[part][bank] < ROW_W'(BANK_ROWS));
     end
 
     assert_scrub_start :
-    assert property (@(posedge clk) disable iff (!rst_n) scrub_req[part] |=> scrub_busy[part]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) scrub_req[part] |=> scrub_busy[part]);
 
     // the bank queues are searched whole, not only at their heads
     assert_scrub_leaves_no_request :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $fell(
         scrub_busy[part]
     ) |-> !queued_parts[part]);
   end
 
   // coverage
   cover_scrub_meets_requests :
-  cover property (@(posedge clk) disable iff (!rst_n) (scrub_busy & queued_parts) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) (scrub_busy & queued_parts) != '0);
   cover_scrub_ends_behind_lock :
-  cover property (@(posedge clk) disable iff (!rst_n) ($fell(
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
+      rst_n
+  ) && (($fell(
       scrub_busy[0]
   ) && dropped_parts[0]) || ($fell(
       scrub_busy[1]
-  ) && dropped_parts[1]));
+  ) && dropped_parts[1])));
   cover_write_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) wq_full != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wq_full != '0);
   cover_read_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) rq_full != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rq_full != '0);
   cover_responses_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      response_count[0] == RESPONSE_COUNT_W'(RESPONSES)
-      || response_count[1] == RESPONSE_COUNT_W'(RESPONSES));
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) response_count[0] == RESPONSE_COUNT_W'(RESPONSES) ||
+      response_count[1] == RESPONSE_COUNT_W'(RESPONSES));
   cover_write_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) (stream_wr_valid & ~stream_wr_ready) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (stream_wr_valid & ~stream_wr_ready) != '0);
   cover_read_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) (stream_rd_valid & ~stream_rd_ready) != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (stream_rd_valid & ~stream_rd_ready) != '0);
 
 endmodule
 

@@ -154,10 +154,10 @@ module dpq_cpl_order_chk
   end
 
   assert_not_after_failure :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> !failed[rec_queue]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_fire |-> !failed[rec_queue]);
 
   assert_written_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> written_once);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_fire |-> written_once);
 `endif
 
 endmodule

@@ -213,22 +213,26 @@ module dpq_dma_wr_iso_chk
   end
 
   assert_known_id :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> aw_source != SOURCE_NONE);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> aw_source != SOURCE_NONE);
 
   assert_data_after_address :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> order_count != '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wvalid |-> order_count != '0);
 
   assert_context_user :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> context_user);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid |-> context_user);
 
   assert_record_user :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> record_user);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid |-> record_user);
 
   assert_record_data :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> record_beat_matches);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> record_beat_matches);
 
   assert_data_own_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> own_words);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid |-> own_words);
 `endif
 
 endmodule

@@ -159,34 +159,43 @@ module dpq_keystore_iso_chk
 `else
   for (genvar port = 0; port < PORTS; port++) begin : g_sim_port
     assert_seed_only_to_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rsp_data[port] != '0 |-> rsp_valid[port] && $past(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) rsp_data[port] != '0 |-> rsp_valid[port] && $past(
         read_passes[port]
     ));
 
     assert_owner_data_only :
-    assert property (@(posedge clk) disable iff (!rst_n) read_passes[port] |->
-        !writer_valid[SLOT_INDEX_W'(req_slot[port])]
-        || (writer[SLOT_INDEX_W'(req_slot[port])] == req_queue[port]));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) read_passes[port] |-> !writer_valid[SLOT_INDEX_W'(req_slot[port])] ||
+        (writer[SLOT_INDEX_W'(req_slot[port])] == req_queue[port]));
   end
 
   assert_write_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_en && ram_we |-> write_allowed);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) ram_en && ram_we |-> write_allowed);
 
   for (genvar slot = 0; slot < NUM_KEY_SLOTS; slot++) begin : g_sim_slot
     assert_writer_owns :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        writer_valid[slot] |-> bound[slot] && (owner[slot] == writer[slot]));
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) writer_valid[slot] |-> bound[slot] && (owner[slot] == writer[slot]));
 
     assert_full_by_commit :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) $past(
+        rst_n
+    ) && $rose(
         full[slot]
     ) |-> $past(
         ram_en && ram_we && (ram_addr == SLOT_INDEX_W'(slot)) && (write_from_commit != '0)
     ));
 
     assert_armed_by_check :
-    assert property (@(posedge clk) disable iff (!rst_n) armed[slot] == !rebound[slot]);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) armed[slot] == !rebound[slot]);
   end
 `endif
 

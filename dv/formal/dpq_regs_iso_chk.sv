@@ -277,23 +277,29 @@ module dpq_regs_iso_chk
   assert property (@(posedge clk) !rst_n || !past_valid || priv_kept);
 `else
   assert_read_own_state :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> expected_valid && read_matches);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rvalid |-> expected_valid && read_matches);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sim_queue
     assert_config_own_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid && config_now[q] != config_past[q] |-> own_write_past[q]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) past_valid && config_now[q] != config_past[q] |-> own_write_past[q]);
 
     assert_irq_own_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid && irq_status[q] != irq_past[q] |-> own_write_past[q] || pulse_past[q]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) past_valid && irq_status[q] != irq_past[q] |-> own_write_past[q] || pulse_past[q]);
 
     assert_restart_own_write :
-    assert property (@(posedge clk) disable iff (!rst_n) restart[q] |-> own_write_past[q]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) restart[q] |-> own_write_past[q]);
   end
 
   assert_priv_write :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> priv_kept);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid |-> priv_kept);
 `endif
 
 endmodule

@@ -93,12 +93,14 @@ module dpq_sched_start_chk
 `else
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_sim
     assert_one_job_each :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        waiting[queue] && !turn[queue] |-> (jobs_seen[queue] & dispatched) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) waiting[queue] && !turn[queue] |-> (jobs_seen[queue] & dispatched) == '0);
 
     assert_one_turn_each :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        waiting[queue] && !turn[queue] |-> (turns_seen[queue] & turn) == '0);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) waiting[queue] && !turn[queue] |-> (turns_seen[queue] & turn) == '0);
   end
 `endif
 

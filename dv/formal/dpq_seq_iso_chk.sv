@@ -297,24 +297,32 @@ module dpq_seq_iso_chk
   assert property (@(posedge clk) !rst_n || !past_valid || units_clean);
 `else
   assert_command_own_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> command_own_ctx == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> command_own_ctx == '1);
 
   assert_dma_own_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> dma_own_queue == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> dma_own_queue == '1);
 
   assert_key_own_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> key_own_queue);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid |-> key_own_queue);
 
   assert_key_to_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> key_to_requester == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> key_to_requester == '1);
 
   assert_stream_in_own :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> absorb_own && codec_in_own
-      && sample_own);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> absorb_own && codec_in_own && sample_own);
 
   assert_stream_out_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid |-> squeeze_own == '1 && codec_out_own == '1);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) past_valid |-> squeeze_own == '1 && codec_out_own == '1);
 `endif
 
 endmodule

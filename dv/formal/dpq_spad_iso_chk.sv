@@ -76,12 +76,14 @@ module dpq_spad_iso_chk
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar client = 0; client < CLIENTS; client++) begin : g_client
         assert_read_own_partition :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            stream_rd_grant[part][bank][client] |-> rd_head_part[client][bank] == 1'(part));
+        assert property (@(posedge clk) disable iff (!$sampled(
+            rst_n
+        )) stream_rd_grant[part][bank][client] |-> rd_head_part[client][bank] == 1'(part));
 
         assert_write_own_partition :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            stream_wr_grant[part][bank][client] |-> wr_head_part[client][bank] == 1'(part));
+        assert property (@(posedge clk) disable iff (!$sampled(
+            rst_n
+        )) stream_wr_grant[part][bank][client] |-> wr_head_part[client][bank] == 1'(part));
       end
     end
   end
@@ -89,14 +91,16 @@ module dpq_spad_iso_chk
   for (genvar client = 0; client < CLIENTS; client++) begin : g_sim_client
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       assert_return_from_owner :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          return_valid[client][bank] |-> return_from_owner[client][bank]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) return_valid[client][bank] |-> return_from_owner[client][bank]);
     end
   end
 
   assert_poly_read_partition :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      poly_rd_en_q != '0 |-> poly_rd_part_q == poly_part_q);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) poly_rd_en_q != '0 |-> poly_rd_part_q == poly_part_q);
 `endif
 
 endmodule
