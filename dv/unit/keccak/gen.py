@@ -10,7 +10,7 @@ SHA3_256, SHA3_512, SHAKE128, SHAKE256 = 0, 1, 2, 3
 RATE = {SHA3_256: 136, SHA3_512: 72, SHAKE128: 168, SHAKE256: 136}
 DIGEST = {SHA3_256: 32, SHA3_512: 64}
 
-NORMAL, STOP, ABORT_ABSORB, ABORT_SQUEEZE, PERF, OTHER_ABORT, RESET = range(7)
+NORMAL, STOP, ABORT_ABSORB, ABORT_SQUEEZE, PERF, OTHER_ABORT, RESET, RESET_SQUEEZE = range(8)
 END = 15
 
 # case line, least significant field first: (name, width)
@@ -181,6 +181,11 @@ def main():
     for op, beats in ((SHAKE128, 30), (SHA3_256, 3)):
         cases.add(op, 600, out_length(cases, op), kind=RESET, absorb_gap=32, event_at=beats)
         cases.add(op, 600, out_length(cases, op), absorb_gap=32)
+
+    # a reset of one clock edge while an output beat waits for ready
+    for op, out_len, beats in ((SHAKE128, 3 * 168, 5), (SHA3_512, 64, 2)):
+        cases.add(op, 200, out_len, kind=RESET_SQUEEZE, ready_gap=32, event_at=beats)
+        cases.add(op, 200, out_length(cases, op))
 
     # throughput, back to back at full rate
     cases.add(SHAKE128, 40 * 168, 20 * 168, kind=PERF)

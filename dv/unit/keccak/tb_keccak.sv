@@ -19,6 +19,7 @@ module tb_keccak;
   localparam logic [3:0] KIND_PERF = 4'd4;
   localparam logic [3:0] KIND_OTHER_ABORT = 4'd5;
   localparam logic [3:0] KIND_RESET = 4'd6;
+  localparam logic [3:0] KIND_RESET_SQUEEZE = 4'd7;
   localparam logic [3:0] KIND_END = 4'd15;
 
   typedef struct {
@@ -106,6 +107,7 @@ module tb_keccak;
       KIND_PERF: return "rate";
       KIND_OTHER_ABORT: return "other-abort";
       KIND_RESET: return "reset";
+      KIND_RESET_SQUEEZE: return "reset-squeeze";
       default: return "unknown";
     endcase
   endfunction
@@ -243,6 +245,16 @@ module tb_keccak;
           event_cycle  = cycle;
         end
         wait_cycles++;
+      end
+
+      // one edge of reset while an output beat waits for ready
+      if (item.kind == KIND_RESET_SQUEEZE && squeeze_beats >= item.event_at) begin
+        squeeze_bus.ready <= 1'b0;
+        do @(posedge clk); while (!squeeze_bus.valid);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        return;
       end
 
       @(posedge clk);
