@@ -385,6 +385,9 @@ def test_reset_mid_traffic(s, test):
     s.cmd("wait", 3000)
     s.note("reset in mid-traffic")
     s.cmd("reset", 5)
+    # the engine may still issue a request in the cycle the reset is asked for, so the rings and
+    # regions are dropped one cycle later, when it is in reset
+    s.cmd("wait", 1)
     s.cmd("clear")
     # a read and a doorbell offered in the first cycle after reset; the reset left the queue without
     # a ring, so the doorbell is refused
