@@ -9,18 +9,7 @@ Failing tests
 - ``test:unit.fairness``: the weighted-fairness measurement at the scheduler misses the 5% target for weights 1 and 2, with worst window errors of 14.9% and 7.7%. A weight-1 queue has about 13 jobs in a window of 1,000 records, so one job more or less moves its share by several percent (the floor is worked out in the specification's Scheduling section).
 - ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 13.28% and 6.37% (``make perf``).
 - ``test:top.random_wide_7_w64``: a descriptor fetch that gets DECERR while its queue is force-disabled does not halt the queue. In the run after the engine reset, queue 15 issued the fetch of its descriptor 2 at cycle 328,096, into a one-shot DECERR, and ``P_FORCE_DISABLE`` bit 15 was written at cycles 328,100 to 328,104, while the fetch was outstanding, and cleared at cycle 328,327. The specification's Errors section makes an error on a descriptor fetch a halt with code 1, and a fetch in progress at a disable completes, so the queue should halt. ``Q_STATUS`` read ``0xA`` and then ``0x8`` while disabled and never showed ``HALTED``, the queue fetched descriptor 2 again at cycle 328,338 and wrote its record with ``OK``, and the restart gave up after 300,000 cycles.
-- ``test:top.random_wide_1``: the scheduler checker's ``a_pointer_needs_context``, the Keccak checker's ``a_squeeze_hold`` and the scratchpad checker's ``assert_wr_held`` (client 0) fail at an engine reset of one cycle in mid-traffic (``rst_n`` low for one clock edge, at cycle 567,154). The specification's Reset section sets no shortest reset, and every check of the ports and of the trace before and after the reset passes. The checkers were not read. The testbench's own AXI checker failed in the same way, because it judged the cycle by the level of ``rst_n`` after the edge, which a one-cycle reset has already raised, so the design's checkers may have the same fault. Of the 13 wide seeds with a one-cycle reset, 12 trip one or more of these assertions or the sampler checker's ``source_holds``, and none of the 24 with resets of 5 or 16 cycles does.
-- ``test:top.random_wide_2``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 270,405), as in ``top.random_wide_1``.
-- ``test:top.random_wide_4_q32``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 412,920), as in ``top.random_wide_1``.
-- ``test:top.random_wide_6_s128``: the three assertions of ``top.random_wide_1`` fail at a one-cycle reset (cycle 305,311).
-- ``test:top.random_wide_13``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 357,891), in ``make regress``.
-- ``test:top.random_wide_17``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 413,750), in ``make regress``.
-- ``test:top.random_wide_19``: ``assert_wr_held`` fails at a one-cycle reset (cycle 335,530), in ``make regress``.
-- ``test:top.random_wide_21``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 372,004), in ``make regress``.
-- ``test:top.random_wide_27``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 311,993), in ``make regress``. The checker also reports queue 15 fetching its descriptor 0 at cycle 7,860, 72 cycles after ``P_FORCE_DISABLE`` bit 15 was written. Eight reads were outstanding from before the disable until cycle 7,857, the fetch went out as soon as one ended, and the descriptor was not dispatched before the queue was enabled again, so the fetch may have been in progress at the disable, which the specification allows. The checker cannot see when a fetch starts inside the engine and allows 32 cycles.
-- ``test:top.random_wide_30_q4``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 313,309), in ``make regress``.
-- ``test:top.random_wide_32_s16``: the assertions of ``top.random_wide_1``, for scratchpad clients 0 and 1, and ``source_holds`` fail at a one-cycle reset (cycle 507,456), in ``make regress``.
-- ``test:top.random_wide_36_q32``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 374,776), in ``make regress``.
+- ``test:top.random_wide_27``: in ``make regress``, the trace checker reports queue 15 fetching its descriptor 0 at cycle 7,860, 72 cycles after ``P_FORCE_DISABLE`` bit 15 was written. Eight reads were outstanding from before the disable until cycle 7,857, the fetch went out as soon as one ended, and the descriptor was not dispatched before the queue was enabled again, so the fetch may have been in progress at the disable, which the specification allows. The checker cannot see when a fetch starts inside the engine and allows 32 cycles.
 
 Failing proofs
 --------------

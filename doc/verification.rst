@@ -406,7 +406,7 @@ Seeds and run time
      - 9 min 53 s
      - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only random_wide --jobs 2``
 
-Every seed of ``random_N`` passed in these runs. The wide seeds found two faults, which Known issues lists with their failing seeds: a descriptor fetch that gets an error while its queue is disabled does not halt the queue, and assertions of the design's checkers fail at a reset of one cycle. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
+Every seed of ``random_N`` passed in these runs. The wide seeds found two faults. A descriptor fetch that gets an error while its queue is disabled does not halt the queue, which Known issues lists with its failing seed. Assertions of the design's checkers failed at a reset of one cycle, because the checkers judged the edge by ``rst_n`` after it. After the checkers were changed to the sampled reset, the 11 seeds that had failed on those assertions alone passed, each run on its own (``random_wide_1``, ``2``, ``4_q32`` and ``6_s128`` of ``make test``, and ``13``, ``17``, ``19``, ``21``, ``30_q4``, ``32_s16`` and ``36_q32`` of ``make regress``), while ``random_wide_27`` now fails only on the fetch at a disable below. The times in the table are from before that change, and the other wide seeds were not run again. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
 
 Performance runs
 ----------------
