@@ -28,6 +28,8 @@ Tests
 
 The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
 
+The checkers judge each clock edge by the reset that the registers sample at it. A disable clause is evaluated on the current value of its expression, and after the edge at which the testbench raises ``rst_n`` that value is already high, so a reset of one edge would not disable the assertions of its own edge. Every assertion and cover property of ``rtl/*_chk.sv`` and ``dv/formal/*_chk.sv`` is therefore disabled on ``!$sampled(rst_n)``. One that detects a change from the previous edge (``$rose``, ``$fell``, or a value against its ``$past``) also requires ``$past(rst_n)``, because the reset itself moves the state. A reset of one edge is thus checked as a longer one is, and the first edge after it is checked. ``unit.keccak`` resets the Keccak unit for one edge while an output beat waits for ready, followed by a command in the first cycle after it.
+
 Lint
 ----
 
@@ -404,7 +406,7 @@ Seeds and run time
      - 9 min 53 s
      - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only random_wide --jobs 2``
 
-Every seed of ``random_N`` passed in these runs. The wide seeds found two faults, which Known issues lists with their failing seeds: a descriptor fetch that gets an error while its queue is disabled does not halt the queue, and assertions of the design's checkers fail at a reset of one cycle. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
+Every seed of ``random_N`` passed in these runs. The wide seeds found two faults. A descriptor fetch that gets an error while its queue is disabled does not halt the queue, which Known issues lists with its failing seed. Assertions of the design's checkers failed at a reset of one cycle, because the checkers judged the edge by ``rst_n`` after it. After the checkers were changed to the sampled reset, the 11 seeds that had failed on those assertions alone passed, each run on its own (``random_wide_1``, ``2``, ``4_q32`` and ``6_s128`` of ``make test``, and ``13``, ``17``, ``19``, ``21``, ``30_q4``, ``32_s16`` and ``36_q32`` of ``make regress``), while ``random_wide_27`` now fails only on the fetch at a disable below. The times in the table are from before that change, and the other wide seeds were not run again. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
 
 Performance runs
 ----------------
