@@ -155,7 +155,7 @@ Formal proofs
 
 ``make formal`` runs the proofs in ``dv/formal/`` with SymbiYosys, one ``.sby`` file per proof, at ``NUM_QUEUES`` = 4 and ``NUM_KEY_SLOTS`` = 16. The script ``dv/formal/run.sh`` fails the target unless every proof ends with PASS within ``FORMAL_TIMEOUT`` (1,800 s unless given), so a proof that errs, runs out of time or stays undecided fails too. A proof that is listed under "Failing proofs" in the known-issues list is run and reported without failing the target.
 
-Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. The checkers ``dpq_keystore_iso_chk``, ``dpq_cpl_order_chk``, ``dpq_sched_start_chk`` and ``dpq_spad_iso_chk`` are in no simulation file list, so no make target runs them in simulation. After the last RTL change, ``unit.keystore``, ``unit.cpl``, ``unit.sched`` and ``unit.spad`` were run with them added to their file lists (seed 1), and passed. The isolation checkers of the sequencer, the write engine and the register file are in the file lists of their unit tests (``unit.seq``, ``unit.dma`` and ``unit.cpl``, ``unit.regs``) and of the top-level testbench, so ``make test`` and ``make coverage`` run them. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
+Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. Every such checker is in the file list of its unit test: ``dpq_keystore_iso_chk`` in ``unit.keystore``, ``dpq_cpl_order_chk`` in ``unit.cpl``, ``dpq_sched_start_chk`` in ``unit.sched``, ``dpq_spad_iso_chk`` in ``unit.spad``, ``dpq_seq_iso_chk`` in ``unit.seq``, ``dpq_dma_wr_iso_chk`` in ``unit.dma`` and ``unit.cpl``, and ``dpq_regs_iso_chk`` in ``unit.regs``. The last three are in the top-level testbench's list as well, so ``make test`` and ``make coverage`` run every proof's properties in simulation. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
 
 .. list-table::
    :header-rows: 1
