@@ -66,7 +66,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 | `dv/unit/` | unit testbenches |
 | `dv/tb/` | the top-level testbench, with the tests listed in `dv/tests/top_tests.txt` |
 | `dv/tests/cases/` | test inputs the project generates, with their generators |
-| `syn/` | timing constraints and the layout settings shared by all units |
+| `syn/` | the timing constraints and layout settings of every unit, with the hand macro placements of the scratchpad and the DMA read engine |
 | `tools/` | the scripts that call the simulator and synthesis |
 
 ## Measured results
