@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check the trace of a constrained-random top-level test against the model: randcheck.py CASEDIR."""
 
+import bisect
 import itertools
 import json
 import pathlib
@@ -16,6 +17,11 @@ from randtest import FILL, PRIV_PAGE  # noqa: E402
 # a disable meets a job's end when the job's last write response comes between MEET_CYCLES before
 # the disable is offered and MEET_CYCLES after its response, and then either status is accepted
 MEET_CYCLES = 32
+# a fetch in progress at a disable may wait for one of the eight read slots, and the ports do not
+# show when it started, so a fetch of a disabled queue is reported only once a read slot has been
+# free for this many cycles after the disable's response
+FETCH_CYCLES = 32
+READ_SLOTS = 8
 # the specification's bound on an abort, apart from the wait for outstanding AXI responses
 ABORT_CYCLES = 2000
 # the specification gives no delay from a record's OKAY, a halt or a register write to its
@@ -114,6 +120,21 @@ class Checker:
                 self.fail(f"trace line not read: {line}")
             self.end = max(self.end, cycle)
         self.drbg_bytes = b"".join(w.to_bytes(8, "little") for _, w in self.drbg)
+
+        # responses of one ID come in request order, so the n-th last beat of ID 0 ends the n-th fetch
+        returns = iter([c for c, i in self.responses if i == 0])
+        for read in self.reads:
+            if read["id"] == 0:
+                read["back"] = next(returns, None)
+        changes = {}
+        for read in self.reads:
+            changes[read["cycle"]] = changes.get(read["cycle"], 0) + 1
+        for cycle, _ in self.responses:
+            changes[cycle] = changes.get(cycle, 0) - 1
+        self.read_levels, level = [], 0
+        for cycle in sorted(changes):
+            level += changes[cycle]
+            self.read_levels.append((cycle, level))
         self.claimed = [None] * len(self.drbg)
 
         self.initial = {}
@@ -178,7 +199,8 @@ class Checker:
         events = sorted([(r["cycle"], 0, r) for r in self.reads if r["id"] == 0]
                         + [(w["cycle"], 1, w) for w in self.writes if w["id"] == 3],
                         key=lambda e: (e[0], e[1]))
-        self.halt_hits = []
+        self.error_hits = []
+        self.fetch_list = fetches
         for cycle, kind, entry in events:
             queue = entry["queue"]
             ring = self.rings.get(queue)
@@ -193,14 +215,14 @@ class Checker:
                     self.fail(f"queue {queue} fetched ring entry {slot} at cycle {cycle}, which "
                               f"holds no posted descriptor")
                     continue
-                fetches[queue].append((cycle, seq))
+                fetches[queue].append((cycle, seq, entry))
                 self.jobs[(queue, seq)].setdefault("fetches", []).append(cycle)
                 if entry["resp"]:
-                    self.halt_hits.append(("fetch", queue, seq, entry))
+                    self.error_hits.append(("fetch", queue, seq, entry))
                 continue
             seq = done[queue]
             if entry["resp"]:
-                self.halt_hits.append(("record", queue, seq, entry))
+                self.error_hits.append(("record", queue, seq, entry))
                 continue
             done[queue] += 1
             job = self.jobs.get((queue, seq))
@@ -385,7 +407,9 @@ class Checker:
     # disables
 
     def disables(self):
-        windows = {q: [] for q in self.rings}
+        """Windows of each queue's disables, as the disabling and enabling writes' offers and
+        responses."""
+        stopped = {q: [] for q in self.rings}
         open_at = {}
         forced = 0
         for access in self.lite:
@@ -397,24 +421,131 @@ class Checker:
                 if access["value"] & 1 == 0 and key not in open_at:
                     open_at[key] = (access["start"], access["cycle"])
                 elif access["value"] & 1 and key in open_at:
-                    windows[page].append(open_at.pop(key) + (access["cycle"],))
+                    stopped[page].append(open_at.pop(key) + (access["start"], access["cycle"]))
             elif access["addr"] == PRIV_PAGE + P_FORCE_DISABLE:
                 for queue in self.rings:
                     bit = 1 << queue
                     if access["value"] & bit and not forced & bit:
                         open_at[(queue, "force")] = (access["start"], access["cycle"])
                     elif not access["value"] & bit and forced & bit:
-                        windows[queue].append(open_at.pop((queue, "force")) + (access["cycle"],))
+                        reopen = (access["start"], access["cycle"])
+                        stopped[queue].append(open_at.pop((queue, "force")) + reopen)
                 forced = access["value"]
         for (queue, _), start in open_at.items():
-            windows[queue].append(start + (1 << 62,))
-        self.disabled = windows
-        for queue, spans in windows.items():
+            stopped[queue].append(start + (1 << 62, 1 << 62))
+        self.stopped = stopped
+        self.disabled = {q: [(s[0], s[1], s[3]) for s in spans] for q, spans in stopped.items()}
+        for queue, spans in self.disabled.items():
             for _, start, end in spans:
-                late = [r for r in self.reads if r["id"] == 0 and r["queue"] == queue
-                        and start + MEET_CYCLES < r["cycle"] < end]
-                self.check(not late, f"queue {queue} fetched a descriptor at cycle "
-                           f"{late[0]['cycle'] if late else 0} while disabled from {start} to {end}")
+                for _, _, read in self.fetch_list[queue]:
+                    if not start < read["cycle"] < end:
+                        continue
+                    free = self.free_read_cycles(start, read["cycle"])
+                    self.check(free <= FETCH_CYCLES, f"queue {queue} fetched a descriptor at cycle "
+                               f"{read['cycle']} while disabled from {start} to {end}, with a read "
+                               f"slot free for {free} cycles since the disable")
+
+    def free_read_cycles(self, lo, hi):
+        """Cycles after lo and before hi that began with fewer than eight reads outstanding."""
+        steps = self.read_levels
+        at = bisect.bisect_right(steps, (lo, 1 << 30))
+        level = steps[at - 1][1] if at else 0
+        free, first = 0, lo + 1
+        for cycle, after in steps[at:]:
+            if cycle >= hi:
+                break
+            if level < READ_SLOTS:
+                free += cycle + 1 - first
+            level, first = after, cycle + 1
+        if level < READ_SLOTS:
+            free += max(0, hi - first)
+        return free
+
+    # fetches that meet a stop
+
+    def fetch_fate(self, queue, read):
+        """halt, discard or either for a fetch of the queue, from the span of its data beats
+        against the queue's disables. A fetch returning after its queue stopped is discarded,
+        with or without an error, and the trace shows only its last beat."""
+        lo, hi = read["cycle"] + 1, read["back"]
+        if any(taken < lo and hi < reopen for _, taken, reopen, _ in self.stopped[queue]):
+            return "discard"
+        if any(hi >= offered and lo <= enabled for offered, _, _, enabled in self.stopped[queue]):
+            return "either"
+        return "halt"
+
+    def next_fetch(self, queue, cycle):
+        return next(((c, s, r) for c, s, r in self.fetch_list[queue] if c > cycle), None)
+
+    def halted_read(self, queue, cycle):
+        """The first read of Q_STATUS after the cycle that shows the queue halted."""
+        return next((a for a in self.lite if not a["write"] and a["addr"] == queue * PAGE + Q_STATUS
+                     and a["start"] > cycle and a["data"] & 4), None)
+
+    def fetch_outcomes(self):
+        """Bus errors split into halts and discarded fetches. A record error halts the queue, and
+        so does a fetch error that returns while the queue runs. An error that comes while the
+        queue is already halted belongs to that halt."""
+        self.halt_hits, self.discarded = [], []
+        ongoing = {q: [] for q in self.rings}
+
+        def at(hit):
+            return (hit[3]["cycle"], 0) if hit[0] == "record" else (hit[3]["back"], 1)
+
+        # a fetch whose data never came back before the trace ends carries no error
+        hits = [h for h in self.error_hits if h[0] == "record" or h[3]["back"] is not None]
+        for hit in sorted(hits, key=at):
+            site, queue, seq, entry = hit
+            cycle = at(hit)[0]
+            if any(start <= cycle < end for start, end in ongoing[queue]):
+                continue
+            if site == "fetch":
+                fate = self.fetch_fate(queue, entry)
+                status = self.halted_read(queue, cycle)
+                after = self.next_fetch(queue, entry["cycle"])
+                halted = status is not None and (after is None or status["cycle"] < after[0])
+                if fate == "discard":
+                    others = [h for h in self.error_hits if h is not hit and h[1] == queue
+                              and cycle <= at(h)[0] <= (status["cycle"] if status else cycle)]
+                    self.check(not halted or others, f"queue {queue} halted on the error of its fetch "
+                               f"of descriptor {seq} at cycle {entry['cycle']}, which returned at "
+                               f"cycle {cycle} after the queue was disabled")
+                if fate == "discard" or (fate == "either" and not halted):
+                    self.discarded.append(hit)
+                    continue
+            self.halt_hits.append(hit)
+            restart = next((a["start"] for a in self.lite if a["write"]
+                            and a["addr"] == queue * PAGE + Q_RESTART and a["start"] > cycle), 1 << 62)
+            ongoing[queue].append((cycle, restart))
+
+    def refetches(self):
+        """A descriptor whose fetch returned after a disable is not dispatched, so the queue's
+        next fetch, once it is enabled again, is of the same descriptor."""
+        errors = {id(h[3]) for h in self.discarded}
+        for queue, fetches in self.fetch_list.items():
+            for cycle, seq, read in fetches:
+                if read["back"] is None:
+                    continue
+                fate = self.fetch_fate(queue, read)
+                if fate == "halt" or (fate == "either" and id(read) not in errors):
+                    continue
+                job = self.jobs[(queue, seq)]
+                name = f"queue {queue} descriptor {seq}, fetched at cycle {cycle} and back at {read['back']}"
+                after = self.next_fetch(queue, cycle)
+                if after is None:
+                    self.check(job.get("cut"), f"{name} after a disable, was never fetched again")
+                    continue
+                # a halt in between restarts the queue from its halt index instead
+                if any(h[1] == queue and cycle < h[3]["cycle"] < after[0] for h in self.halt_hits):
+                    continue
+                reopen = max(s[2] for s in self.stopped[queue] if s[0] <= read["back"])
+                self.check(after[1] == seq and after[0] > reopen,
+                           f"{name} after a disable: the next fetch is of descriptor {after[1]} at "
+                           f"cycle {after[0]}, expected descriptor {seq} after the enable at {reopen}")
+                used = [t for t in job["reads"] if cycle < t["cycle"] < after[0]]
+                used += [t for t in job["writes"] if cycle < t["aw"] < after[0]]
+                self.check(not used, f"{name} after a disable, was dispatched: it has {len(used)} "
+                           f"transfers before its next fetch at cycle {after[0]}")
 
     def abort_allowed(self, job):
         """ABORTED: a disable reached the job before it ended."""
@@ -607,10 +738,11 @@ class Checker:
 
     def halts(self):
         self.halt_seen = {q: [] for q in self.rings}
-        for site, queue, seq, entry in self.halt_hits:
+        for site, queue, seq, entry in self.error_hits:
             self.cover[f"fault {site} {RESP_NAMES.get(entry['resp'], 'other')}"] += 1
             planned = [f for f in self.faults if f["site"] == site and f["queue"] == queue]
             self.check(planned, f"queue {queue}: {site} error at {entry['addr']:#x} that no fault set")
+        for site, queue, seq, entry in self.halt_hits:
             ring = self.rings[queue]
             page = queue * PAGE
             status = [a for a in self.lite if not a["write"] and a["addr"] == page + Q_STATUS
@@ -632,7 +764,7 @@ class Checker:
                        f"{ring.wrap(done)}")
         for fault in self.faults:
             if fault["site"] in ("fetch", "record"):
-                self.check(any(h[0] == fault["site"] and h[1] == fault["queue"] for h in self.halt_hits),
+                self.check(any(h[0] == fault["site"] and h[1] == fault["queue"] for h in self.error_hits),
                            f"queue {fault['queue']}: the {fault['site']} fault at {fault['lo']:#x} was never hit")
 
     # interrupts
@@ -796,6 +928,8 @@ class Checker:
         self.attribute()
         self.records()
         self.disables()
+        self.fetch_outcomes()
+        self.refetches()
         halted = {(h[1]) for h in self.halt_hits}
         for job in self.order:
             job["key"] = (job["queue"], job["seq"])
@@ -1031,8 +1165,10 @@ class Checker:
             j["queue"] == h[1] and j["desc"].key_slot for j in self.order)})
         kinds = [OPS.get(r["desc"].opcode, "?") + (" full" if self.written(r) else "") for r in self.dropped]
         both = sorted({h[1] for h in self.halt_hits if self.disabled[h[1]]})
+        discarded = sorted((h[1], h[2]) for h in self.discarded)
         print(f"randcheck: {rises} irq rises, halts of queues with slot jobs {slot_halts}, slot runs "
-              f"dropped by halts {kinds}, halted queues also disabled in the run {both}")
+              f"dropped by halts {kinds}, halted queues also disabled in the run {both}, fetch errors "
+              f"discarded after a disable {discarded}")
         if self.errors:
             print(f"FAIL randcheck: {len(self.errors)} errors")
 
