@@ -290,7 +290,7 @@ Every queue of the build gets a ring of 2, 4, 8, 32 or 4096 entries and a random
 Faults are drawn per job and per phase:
 
 - SLVERR or DECERR on a 16-byte range of a job's input or output buffer,
-- a one-shot SLVERR or DECERR on a descriptor fetch or a record write, which halts the queue, after which the script waits for ``Q_STATUS.HALTED`` and restarts the queue from ``Q_CPL_INDEX``,
+- a one-shot SLVERR or DECERR on a descriptor fetch or a record write, which halts the queue, after which the script waits for ``Q_STATUS.HALTED`` and restarts the queue from ``Q_CPL_INDEX``. A fault on a fetch that returns after a disable of its queue is discarded and halts nothing, so when no halt comes within the wait (300,000 cycles in the wide seeds, 3,000,000 in the others) the testbench goes on and leaves the missing halt to the checker,
 - invalid descriptors, KeyGen and Decaps naming a slot of another queue or of no queue, Decaps from an empty slot, an ek with a coefficient of 3329 or more, a dk whose stored H(ek) is changed, and a ciphertext with one flipped bit,
 - a queue disabled through ``Q_CTRL`` or ``P_FORCE_DISABLE`` while one of its jobs runs, sometimes with the DRBG silent, until its ``BUSY`` falls, and then enabled again,
 - a slot bound again to its queue, unbound, or bound to another queue and back, while a KeyGen to it or a Decaps from it runs.
@@ -312,8 +312,8 @@ The checker runs the model on the plan and the trace. It checks:
 - every output byte of a job that ends with ``OK`` against the model, that a job whose status forbids output writes none, and that a refused job neither reads nor writes its buffers,
 - that every read and write of a job context falls in one job's buffers and carries that job's queue in ``AxUSER``, and that a job uses one context's ID,
 - the DRBG words of every KeyGen and Encaps, which must form one unbroken run taken between the job's fetch and its record, with no word used twice, and with no more words left over than the jobs that failed may have taken,
-- that a disabled queue fetches no descriptor and starts no job, and that an aborted job's record is issued within the specification's 2,000 cycles of the latest of the disable, the job's last AXI response and the previous record of its queue,
-- the halt code and index of each halt against the records written,
+- that a disabled queue starts no job and fetches no descriptor, apart from a fetch in progress at the disable, that a descriptor whose fetch returned after a disable is not dispatched and is the next one fetched once the queue is enabled again, and that an aborted job's record is issued within the specification's 2,000 cycles of the latest of the disable, the job's last AXI response and the previous record of its queue,
+- that an error on a descriptor fetch halts the queue when the fetch returned while the queue ran, and not when it returned after a disable, and the halt code and index of each halt against the records written,
 - the register reads, which are ``Q_CPL_INDEX``, ``P_SLOT_INFO`` and ``P_WEIGHT`` during the run, and every queue's ``Q_HEAD``, ``Q_CPL_INDEX``, ``Q_DOORBELL``, ``Q_STATUS`` and ``Q_IRQ_STATUS`` and every slot's ``P_SLOT_INFO`` at the end.
 
 A slot's contents are followed through every bind and commit, and each Decaps from the slot checks them by its K. A run of a KeyGen to a slot that a halt drops after it wrote its whole ek has that ek checked against the model from its own DRBG run, and its seed may have been committed.
@@ -333,6 +333,10 @@ Where the specification leaves the outcome free, the checker accepts each allowe
      - any order, with each job's run found from its outputs
    * - Disable meeting a job's end
      - ``OK`` or ``ABORTED`` when the job's last write response comes between 32 cycles before the disable is offered and 32 cycles after its response, otherwise only the status that the order gives
+   * - Descriptor fetch of a disabled queue
+     - a fetch in progress at the disable, while a read slot has been free for no more than 32 cycles in all since the disable's response (cycles with all eight reads outstanding are not counted)
+   * - Error on a descriptor fetch meeting a disable
+     - a halt or a discarded fetch when the fetch address was accepted before the disable's response and its last data beat came after the disable was offered, otherwise a halt when the last beat came first and a discarded fetch when the address came after the response
    * - Bind or unbind against a job's slot check, its Decaps slot read or its KeyGen commit
      - every order of the bind and the job's steps that their times allow, with the job refused (``CYCLES`` zero) or dispatched, and the slot's contents after it as that order leaves them
    * - Jobs of a queue that halts
@@ -404,7 +408,7 @@ Seeds and run time
      - 9 min 53 s
      - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only random_wide --jobs 2``
 
-Every seed of ``random_N`` passed in these runs. The wide seeds found two faults, which Known issues lists with their failing seeds: a descriptor fetch that gets an error while its queue is disabled does not halt the queue, and assertions of the design's checkers fail at a reset of one cycle. One wide seed also shows that the checker's 32 cycles for a fetch in progress at a disable are too few when all eight reads are outstanding.
+Every seed of ``random_N`` passed in these runs. The wide seeds found assertions of the design's checkers that fail at a reset of one cycle, which Known issues lists with the failing seeds. Two other wide seeds failed on rules of the testbench itself, which were corrected. The testbench and the checker expected a halt from a fetch error that returned after a force-disable (``top.random_wide_7_w64``), which the Errors section of the specification discards, and the checker allowed a fetch in progress at a disable 32 cycles in all, where all eight reads had been outstanding for most of them (``top.random_wide_27``).
 
 Performance runs
 ----------------
