@@ -12,6 +12,7 @@ Failing tests
 - ``test:top.random_wide_2``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 270,405), as in ``top.random_wide_1``.
 - ``test:top.random_wide_4_q32``: ``a_pointer_needs_context`` fails at a one-cycle reset (cycle 412,920), as in ``top.random_wide_1``.
 - ``test:top.random_wide_6_s128``: the three assertions of ``top.random_wide_1`` fail at a one-cycle reset (cycle 305,311).
+- ``test:top.random_wide_12``: the deficit checker's ``a_change_marked`` fails for ten queues at a one-cycle reset (cycle 372,271), in ``make regress``. Every check of the trace passes.
 - ``test:top.random_wide_13``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 357,891), in ``make regress``.
 - ``test:top.random_wide_17``: the assertions of ``top.random_wide_1`` and ``source_holds`` fail at a one-cycle reset (cycle 413,750), in ``make regress``.
 - ``test:top.random_wide_19``: ``assert_wr_held`` fails at a one-cycle reset (cycle 335,530), in ``make regress``.
