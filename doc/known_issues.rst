@@ -35,6 +35,7 @@ Weaknesses
 - A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - One test changes a queue's weight while one of its jobs runs (``top.weight_running``, 8 to 1 during one long job), and it sees the correction with the weight of the dispatch only through the grant order that follows. A scheduler that left the correction out altogether would pass it, because the dispatch charge alone gives the same order there. No test drives a balance to its lowest value.
+- The model's rule for a ring-size change (``QueueModel.resize``) and the test ``top.ring_resize`` were written with the RTL fix for that change, from the specification's rule but not independently of the RTL, unlike the rest of the model and the tests.
 - No proof changes a ring size. The completion-order and start-bound proofs hold ring sizes fixed, so the wrap of the producer, head and completion indices after a ``Q_RING_LOG2`` write rests on ``top.ring_resize`` (one queue, no other traffic) and on the checkers' ``a_doorbell_in_ring``, ``a_head_in_ring``, ``a_job_index_in_ring``, ``index_in_ring`` and ``in_index``. The random test never changes a ring size.
 - A descriptor that will be refused is keyed with an estimate of zero and charged nothing, as the Scheduling section gives, so a queue whose heads are all refused keeps its balance and with it the largest key. Enough such queues, each limited only by its own record writes, could take every grant and hold back a backlogged queue that has no first-job pass. This rests on reasoning, and no test posts refused descriptors from many queues.
 - A grant cancelled because its queue was disabled before dispatch takes the grant's own cycles and one latency of the key tree (7 cycles or more with 16 queues), and the queue's next head needs a new descriptor fetch of 8 beats. Queues disabled in exactly those cycles, with their fetches arriving back to back, could keep the scheduler from dispatching for as long as they keep it up. This rests on reasoning, and no test times disables to grants. ``unit.sched_spec`` flips one queue's enable every 1 to 5 cycles without regard to the grants.

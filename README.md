@@ -75,13 +75,13 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| ML-KEM-768 Encaps latency | 5,137 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
-| ML-KEM-768 Decaps latency, key in memory | 7,748 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
-| ML-KEM-768 Decaps latency, key in a slot | 10,652 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
+| ML-KEM-768 Encaps latency | 5,132 cycles | 8,000 | `make test` (`top.latency_encaps768`) |
+| ML-KEM-768 Decaps latency, key in memory | 7,743 cycles | 11,000 | `make test` (`top.latency_decaps768`) |
+| ML-KEM-768 Decaps latency, key in a slot | 10,647 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,121 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,119 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
-| synthesis of the default build at 533 MHz, slow corner | 192,424 cells, 36 macros, 56 ps of slack by the synthesis estimate of the layout | met | `make synth` |
-| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,696 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
+| synthesis of the default build at 533 MHz, slow corner | 193,585 cells, 36 macros, 44 ps of slack by the synthesis estimate of the layout | met | `make synth` |
+| synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,668 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
 | layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL, the sampler, scratchpad and sequencer issue logic before their last RTL change | every unit routed, clean, met and proved equal | `make pnr` |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 13.28% (weight 1), 6.37% (2), 4.25% (3), 3.22% to 1.85% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
@@ -95,11 +95,11 @@ Cycle counts at the ports, from the descriptor fetch to the completion record, w
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
-| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,915 | 4,592 | 6,488 | `make test` (`top.ct_keygen`) |
-| KeyGen, key to a slot | two z with one d | 2,600 | 4,120 | 5,860 | `make test` (`top.ct_decaps_slot`) |
-| Encaps | four m with one ek | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps`) |
-| Encaps | one m with the ek of the three d of the KeyGen row | 3,476 | 5,137 | 7,053 | `make test` (`top.ct_encaps_ek`) |
-| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,416 | 7,748 | 10,344 | `make test` (`top.ct_decaps`) |
-| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,034 | 10,652 | 15,164 | `make test` (`top.ct_decaps_slot`) |
+| KeyGen, key to memory | three z with one d, and two more d of other rho | 2,910 | 4,587 | 6,483 | `make test` (`top.ct_keygen`) |
+| KeyGen, key to a slot | two z with one d | 2,595 | 4,115 | 5,855 | `make test` (`top.ct_decaps_slot`) |
+| Encaps | four m with one ek | 3,471 | 5,132 | 7,048 | `make test` (`top.ct_encaps`) |
+| Encaps | one m with the ek of the three d of the KeyGen row | 3,471 | 5,132 | 7,048 | `make test` (`top.ct_encaps_ek`) |
+| Decaps, key in memory | valid c, one bit flipped in the first, a middle and the last byte, another valid c, dk with another z, dk with another s and z | 5,411 | 7,743 | 10,339 | `make test` (`top.ct_decaps`) |
+| Decaps, key in a slot | valid c, the three flipped c and another valid c, then the valid and the three flipped c after a KeyGen with another z | 7,029 | 10,647 | 15,159 | `make test` (`top.ct_decaps_slot`) |
 
 The fairness target is missed for weights 1 and 2. This, and everything else still open, are listed in [doc/known_issues.rst](doc/known_issues.rst).
