@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 192,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, at 47,736 cells, is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
+``make pnr`` takes the engine through synthesis, placement and routing on ASAP7, one unit at a time. The whole design has some 194,000 cells (``make synth``), past the 40,000 cells that one layout run may take, so each unit goes through alone, as the top, with its interface ports as the layout's pins. The sequencer, whose parts come to some 52,000 synthesized cells (the rows below, with the three parts held once per job context counted twice), is past that limit too, and no parameter makes it smaller, so its four submodules go through in its place. Three of them are held once for each of the two job contexts: the context (``dpq_seq_ctx``), the seed store (``dpq_seed``, with the five write ports it has in the sequencer) and the stream router (``dpq_seq_route``). The two copies differ only in the constant context bit that the context stamps on its commands, so the first stands for both. The fourth, ``dpq_seq_issue``, holds the logic shared by the contexts: unit arbitration, the command ports and their end tags, the key-store port, the end of job and the shared streams. ``dpq_seq`` itself holds only instances and wiring. Every unit's logic is therefore laid out, and only the wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The units are ``PNR_UNITS`` in the Makefile. Each run leaves its layout, reports and logs in ``build/pnr/<unit>/``, and the tools behind each step are listed in ``tools/README.rst``.
 
 Every unit is laid out from the same two files. ``syn/constraints.sdc`` sets a 1876 ps clock (533 MHz) with 50 ps of uncertainty, and on every port but the clock a delay of 375 ps (a fifth of the period) for setup and 20 ps for hold. ``syn/config.mk`` holds the layout settings: 40% core utilization (every unit but the scratchpad, below), a halo around the macros of 8 um on the sides that carry their pins and 2 um above and below, pins on every track, hold repaired with 20 ps of margin, and the slow corner WC (0.63 V, 100 C) and fast corner BC (0.77 V, 25 C). Its hooks are ``syn/hold.tcl``, which repairs hold after the clock tree with no cap on buffers, and ``syn/report.tcl``, which writes the figures below after extraction.
 
@@ -10,27 +10,27 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. All figures were measured by ``make pnr``. The key store's and scheduler's rows were measured again by ``make pnr-dpq_keystore`` and ``make pnr-dpq_sched``, the same run for one unit alone, after their RTL changed, and the scratchpad's row by ``make pnr-dpq_spad`` with ``PNR_CORES=2`` after its settings were added and its RTL last changed. The settings of the scratchpad and the DMA read engine leave every other unit's as they were.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. Every row is from one run of ``make pnr`` (two units at a time, two cores each) on the released RTL and settings, which took 56 minutes beside other jobs and passed. In that run the router ended with no violation in both units that carry the repair hook, so the hook found nothing to repair.
 
-=============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
-unit           cells (synthesis)  cells (layout)  macros  routed            DRC   WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
-=============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
-dpq_codec      8317               12113           0       yes               0     411 / 0                  91 / 0                  1012 / 0                 19 / 0                  equivalent
-dpq_keystore   8117               19741           2       yes               0     55 / 0                   90 / 0                  717 / 0                  19 / 0                  equivalent
-dpq_sampler    1853               2840            0       yes               0     701 / 0                  97 / 0                  1093 / 0                 19 / 0                  equivalent
-dpq_regs       8076               14552           0       yes               0     79 / 0                   93 / 0                  813 / 0                  19 / 0                  equivalent (x as any value)
-dpq_cpl        8564               15312           0       yes               0     64 / 0                   96 / 0                  868 / 0                  18 / 0                  equivalent (x as any value)
-dpq_keccak     18409              27681           0       yes               0     33 / 0                   95 / 0                  795 / 0                  18 / 0                  equivalent
-dpq_poly       9324               13221           0       yes               0     213 / 0                  90 / 0                  671 / 0                  16 / 0                  equivalent
-dpq_dma_rd     12841              25326           2       yes               0     275 / 0                  72 / 0                  797 / 0                  11 / 0                  equivalent (x as any value)
-dpq_dma_wr     19858              36906           0       yes               0     334 / 0                  94 / 0                  862 / 0                  20 / 0                  equivalent (x as any value)
-dpq_sched      36944              61053           0       yes               0     77 / 0                   49 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
-dpq_spad       26408              58281           32      yes               0     171 / 0                  59 / 0                  651 / 0                  18 / 0                  equivalent
-dpq_seq_ctx    5520               10408           0       yes               0     392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
-dpq_seed       14544              25931           0       yes               0     279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
-dpq_seq_route  4168               7346            0       yes               0     359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
-dpq_seq_issue  3428               12349           0       yes               0     582 / 0                  56 / 0                  846 / 0                  20 / 0                  equivalent
-=============  =================  ==============  ======  ================  ====  =======================  ======================  =======================  ======================  ===========================
+=============  =================  ==============  ======  ======  ===  =======================  ======================  =======================  ======================  ===========================
+unit           cells (synthesis)  cells (layout)  macros  routed  DRC  WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
+=============  =================  ==============  ======  ======  ===  =======================  ======================  =======================  ======================  ===========================
+dpq_codec      8317               12113           0       yes     0    411 / 0                  91 / 0                  1012 / 0                 19 / 0                  equivalent
+dpq_keystore   8117               19741           2       yes     0    55 / 0                   90 / 0                  717 / 0                  19 / 0                  equivalent
+dpq_sampler    1874               2862            0       yes     0    745 / 0                  92 / 0                  1111 / 0                 19 / 0                  equivalent
+dpq_regs       8074               14435           0       yes     0    77 / 0                   98 / 0                  806 / 0                  18 / 0                  equivalent (x as any value)
+dpq_cpl        8718               15230           0       yes     0    103 / 0                  88 / 0                  848 / 0                  19 / 0                  equivalent (x as any value)
+dpq_keccak     18409              27681           0       yes     0    33 / 0                   95 / 0                  795 / 0                  18 / 0                  equivalent
+dpq_poly       9324               13221           0       yes     0    213 / 0                  90 / 0                  671 / 0                  16 / 0                  equivalent
+dpq_dma_rd     12810              23515           2       yes     0    296 / 0                  40 / 0                  824 / 0                  14 / 0                  equivalent (x as any value)
+dpq_dma_wr     19871              36612           0       yes     0    273 / 0                  87 / 0                  707 / 0                  18 / 0                  equivalent (x as any value)
+dpq_sched      37025              60874           0       yes     0    33 / 0                   48 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
+dpq_spad       25537              62378           32      yes     0    55 / 0                   40 / 0                  633 / 0                  19 / 0                  equivalent
+dpq_seq_ctx    5520               10408           0       yes     0    392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
+dpq_seed       14544              25931           0       yes     0    279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
+dpq_seq_route  4168               7346            0       yes     0    359 / 0                  48 / 0                  732 / 0                  19 / 0                  equivalent
+dpq_seq_issue  3434               12518           0       yes     0    605 / 0                  57 / 0                  855 / 0                  19 / 0                  equivalent
+=============  =================  ==============  ======  ======  ===  =======================  ======================  =======================  ======================  ===========================
 
 The scheduler's first layout after its grant order changed missed setup at the slow corner by 17 ps, on a path from the ``quantum`` port through the refill credit's multiply and compare. The quantum is now registered before the multiply, and the row above is the run after that change.
 
@@ -40,11 +40,11 @@ Placed by the macro placer, the scratchpad's 32 register files ended with 3,150 
 
 The DMA read engine keeps the floorplan of the other units. The macro placer had put the two register files of its read buffer face to face across a channel, and it left one of them with a metal 5 track 2 nm from the middle of its pins. The unit had routed clean with the macro placer, but after one reset term was added (12,841 to 12,810 synthesized cells) ``make pnr`` ended with 333 router violations, every one at the pins of that macro, on which the router had put 120 vias. ``syn/dma_rd_macros.tcl`` places the first column of the buffer turned MY at the left side of the core and the second in R0 at the right side, about 1 um in from the core's edge and halfway up, so that both pin edges face the cells between them. The macro placer makes no halo for macros that are placed this way, so the script adds the halo of ``MACRO_PLACE_HALO`` (8 um on the pin side, 2 um above and below) as a soft blockage.
 
-The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing in both units, rips up the signal nets that its markers still name and routes them again, up to three times. In the scratchpad's run of the table the router left violations on four nets at register-file pins, and one round of repair removed them. In ``make pnr-dpq_dma_rd`` the router's count was still 195 to 266 from its third to its sixth iteration and fell to zero in its last rounds, with no repair. A rerun of that routing step with a report after each iteration put nearly all of those violations on metal 4, between the pins of both macros and the strap ends. In a trial of the same unit at 38% utilization the router left three violations, and one round of repair removed them. The repair is meant for a few nets and does not mend a bad placement. Run by hand on the routed layout of ``make pnr`` with 333 violations, its three rounds left 359.
+The router then clears all but a few violations by itself. ``syn/route_repair.tcl``, run after routing in both units, rips up the signal nets that its markers still name and routes them again, up to three times. In the run of the table the router ended clean in both units, and in an earlier run of the scratchpad it left violations on four nets at register-file pins, which one round of repair removed. In an earlier ``make pnr-dpq_dma_rd`` the router's count was still 195 to 266 from its third to its sixth iteration and fell to zero in its last rounds, with no repair. A rerun of that routing step with a report after each iteration put nearly all of those violations on metal 4, between the pins of both macros and the strap ends. In a trial of the same unit at 38% utilization the router left three violations, and one round of repair removed them. The repair is meant for a few nets and does not mend a bad placement. Run by hand on the routed layout of ``make pnr`` with 333 violations, its three rounds left 359.
 
-The key store (``dpq_keystore``) keeps the macro placer for its two ``fakeram7_64x256`` macros, whose pins lie otherwise. Each pin is 36 nm long and ends 60 nm short of the macro's metal 4 straps, and the macro's metal 4 obstruction covers the whole macro, where the register file's leaves open the gap between the pins and the straps. In the last run of ``make pnr`` one of the two had a metal 5 track over its pins, and the router put no via on any of them. A rerun of that run's routing step with a report after each iteration found the early violations near the macros between signal wires in front of the pins, and none at a strap.
+The key store (``dpq_keystore``) keeps the macro placer for its two ``fakeram7_64x256`` macros, whose pins lie otherwise. Each pin is 36 nm long and ends 60 nm short of the macro's metal 4 straps, and the macro's metal 4 obstruction covers the whole macro, where the register file's leaves open the gap between the pins and the straps. In a run of ``make pnr`` before the one of the table, one of the two had a metal 5 track over its pins, and the router put no via on any of them. A rerun of that run's routing step with a report after each iteration found the early violations near the macros between signal wires in front of the pins, and none at a strap.
 
-The issue logic is small for its interface: 2,814 pins around 3,428 cells, on a die whose edge has 3,212 pin places at 40% utilization. Its ports therefore carry only the signals that its logic reads or drives, and the pass-through wiring between the contexts, the stream routers and the DMA engines stays in ``dpq_seq``. With the whole unit interfaces passed through it had 5,179 pins, and pin placement failed.
+The issue logic is small for its interface: 2,814 pins around 3,434 cells, on a die whose edge has 3,212 pin places at 40% utilization. Its ports therefore carry only the signals that its logic reads or drives, and the pass-through wiring between the contexts, the stream routers and the DMA engines stays in ``dpq_seq``. With the whole unit interfaces passed through it had 5,179 pins, and pin placement failed.
 
 The port delays are taken from the clock's edge at the unit's clock pin, while the unit's own clock tree delays its registers by 80 to 400 ps, so hold repair pads every input path by about that much: a large share of the gap between the two cell counts is these hold buffers. In the whole design a unit's inputs come from registers on the same clock tree, so these buffers measure the unit-level constraints, not the design.
 
@@ -56,8 +56,8 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,696 cycles          9 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     5 s
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,668 cycles          8 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     3 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========

@@ -40,7 +40,7 @@ Weaknesses
 - A descriptor that will be refused is keyed with an estimate of zero and charged nothing, as the Scheduling section gives, so a queue whose heads are all refused keeps its balance and with it the largest key. Enough such queues, each limited only by its own record writes, could take every grant and hold back a backlogged queue that has no first-job pass. This rests on reasoning, and no test posts refused descriptors from many queues.
 - A grant cancelled because its queue was disabled before dispatch takes the grant's own cycles and one latency of the key tree (7 cycles or more with 16 queues), and the queue's next head needs a new descriptor fetch of 8 beats. Queues disabled in exactly those cycles, with their fetches arriving back to back, could keep the scheduler from dispatching for as long as they keep it up. This rests on reasoning, and no test times disables to grants. ``unit.sched_spec`` flips one queue's enable every 1 to 5 cycles without regard to the grants.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
-- The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract ends its signal pins 24 nm short of its own metal 4 power straps, and puts 52 of its 210 level with the end of one, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router left violations on four nets, which one repair round cleared, and another run of an earlier version ended clean without the repair.
+- The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract ends its signal pins 24 nm short of its own metal 4 power straps, and puts 52 of its 210 level with the end of one, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router ended clean and the repair found nothing to do, while an earlier run left violations on four nets, which one repair round cleared.
 - The DMA read engine's layout rests on the router's last rounds in the same way. With its register files placed by hand, seven runs closed: ``make pnr-dpq_dma_rd``, the same with another router seed, the RTL from before its last reset term with two router seeds, and trials at 38%, 41% and 43% utilization (the last with 0.62 placement density). In every one the router still had 99 to 312 violations from its third to its fifth iteration, nearly all at the register-file pins in the one run that was examined, before the count fell to zero. The trial at 38% needed one round of ``syn/route_repair.tcl`` for three violations, and the others needed none. The repair does not mend a run that ends with hundreds of violations, and how near a run comes to that is not known.
 - A sampler whose ``done`` comes more than about six cycles after its stop, while the keccak already runs the next matrix entry, is reached in ``make test`` by the sequencer testbench's slow-drain cases, where the testbench holds the sampler's writes in the scratchpad for 24 cycles. No top-level test of ``make test`` was built to reach it. Before the keccak's stop was taken back at the end of its command, ``perf.fairness`` reached it and hung.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.

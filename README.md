@@ -82,7 +82,7 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,119 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
 | synthesis of the default build at 533 MHz, slow corner | 193,585 cells, 36 macros, 44 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,668 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
-| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL, the sampler, scratchpad and sequencer issue logic before their last RTL change | every unit routed, clean, met and proved equal | `make pnr` |
+| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 13.28% (weight 1), 6.37% (2), 4.25% (3), 3.22% to 1.85% (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
