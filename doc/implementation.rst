@@ -48,6 +48,11 @@ The issue logic is small for its interface: 2,814 pins around 3,434 cells, on a 
 
 The port delays are taken from the clock's edge at the unit's clock pin, while the unit's own clock tree delays its registers by 80 to 400 ps, so hold repair pads every input path by about that much: a large share of the gap between the two cell counts is these hold buffers. In the whole design a unit's inputs come from registers on the same clock tree, so these buffers measure the unit-level constraints, not the design.
 
+Synthesis of the whole design
+-----------------------------
+
+``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The release run gave 193,585 cells, 38,990 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 44 ps to spare. The latest path runs in the scheduler's balance arithmetic, from the share register to the product register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 715 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
+
 Gate-level simulation
 ---------------------
 
