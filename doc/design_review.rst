@@ -173,3 +173,48 @@ The scheduling rules were reviewed again when the grant order by balance per uni
      - low
      - The scheduler keeps the scale of each job's charge and corrects with it. A restart zeroes the balance and drops the queue's corrections still waiting. The register file accepts a restart only when the queue is halted and not busy, so a job of the queue cannot still be running.
      - ``unit.sched`` (``fetch_halt`` and ``cpl_halt`` restarts, with the deficit checker's ``a_restart_zeroes``), ``top.weight_running`` (weight 8 to 1 while a long job runs)
+
+Release review
+--------------
+
+Before the release the most recently changed control logic (the scheduler, the scratchpad's bank queues and scrub, the sequencer's issue logic and the key store) was reviewed again for hangs and data corruption, case by case, and a hang seen only with a change to the sampler was traced to its cause. The widened random test and a review of the specification against the RTL found the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - A queue whose own ``Q_CTRL.ENABLE`` was flipped every 5 cycles or faster kept restarting the settle count of the key tree, so no grant or refill was made for any queue while it went on. Any tenant could stop the engine from its own page.
+     - high
+     - The settle count restarts only after the scheduler's own dispatch, refusal, refill or balance update. Enable, doorbell and head changes never delay a decision, and the grant is made only when its queue is still eligible.
+     - ``unit.sched_spec`` (``enable_toggle``, periods of 1 to 5 cycles), ``make formal`` (``sched_start``)
+   * - 28
+     - The Keccak unit's stop stayed armed until the sampler's ``done``, which comes after the sampler's last writes leave the bank queues. When that took longer than the Keccak unit needed to reach the next matrix entry's squeeze, the old stop ended that squeeze with no output. Every later SampleNTT then read the next entry's stream, building the matrix from the wrong seeds, and the last one waited forever. The sampler's writes of the time rarely drained that slowly, and a sampler change that made them slower hung the whole-engine fairness run.
+     - high
+     - The stop is taken back as soon as the Keccak unit ends its command on it. The Keccak checker asserts that an unbounded squeeze starts with the stop low.
+     - ``unit.seq`` (slow-drain cases), ``perf.fairness`` (3,200 records with the sampler change in place)
+   * - 29
+     - A ``Q_RING_LOG2`` write left the stored producer, head and completion indices at their old width, so after a shrink the registers and the records carried indices above bit n.
+     - medium
+     - A size change wraps the stored indices to the new 2^(n+1) in the register file, the scheduler and the completion unit, and the checkers assert that no stored index keeps higher bits.
+     - ``top.ring_resize``
+   * - 30
+     - A head that the fetch found invalid entered the key tree with the estimate of its opcode, so it could be ordered behind a queue with a smaller key.
+     - low
+     - Such a head is keyed with an estimate of zero, and the scheduler checker computes each key from the specification's formula.
+     - ``unit.sched_spec`` (``refused_key``)
+   * - 31
+     - After a lower ``P_QUANTUM`` the balances were marked as updated a cycle before the clamp to the new cap, so a grant could follow keys from before the clamp, and the checker allowed one cycle too few for the clamp.
+     - low
+     - The clamp cycle is marked from a register of its own, and the checker allows the clamp's real three cycles.
+     - ``unit.deficit``
+   * - 32
+     - The bound checkers judged a reset edge by ``rst_n`` after the edge, so a reset of one clock edge in mid-traffic was taken for traffic and several assertions fired, while the design behaved as specified.
+     - low
+     - Every checker disables on the sampled reset and every check of a change from the previous edge also needs the reset high at that edge.
+     - ``top.random_wide_1`` and the other wide seeds with a one-edge reset, ``unit.keccak`` (one-edge reset while an output beat waits)
