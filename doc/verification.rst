@@ -18,13 +18,13 @@ Tests
      - Number
    * - ``model.pytest``, the model's own tests
      - ``dv/model/test_*.py``, run by pytest
-     - 1 (139 cases)
+     - 1 (140 cases)
    * - ``unit.<unit>``, with cases written by the unit's ``gen.py`` where it has one
      - ``dv/unit/<unit>/``, file list ``sim.f``
-     - 13 (codec, cpl, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, seq, spad)
+     - 15 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad)
    * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
      - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
-     - 57, of which 10 are seeds of the constrained-random test and 9 others run builds at the ends of the parameter ranges
+     - 71, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 9 others run builds at the ends of the parameter ranges
 
 The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
 
