@@ -61,7 +61,7 @@ The target requires 90% of the lines and 90% of the branches in total. It also f
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
+The figures below were measured by ``make coverage`` in the ``make ci`` run on the released tree and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +73,7 @@ The figures below were measured by ``make coverage`` and count every test that p
      - 266 of 266 (100.0%)
      - 126 of 126 (100.0%)
    * - cpl
-     - 112 of 112 (100.0%)
+     - 113 of 113 (100.0%)
      - 51 of 51 (100.0%)
    * - dma
      - 275 of 275 (100.0%)
@@ -88,26 +88,26 @@ The figures below were measured by ``make coverage`` and count every test that p
      - 237 of 237 (100.0%)
      - 60 of 60 (100.0%)
    * - regs
-     - 229 of 229 (100.0%)
+     - 231 of 231 (100.0%)
      - 103 of 103 (100.0%)
    * - sampler
-     - 138 of 138 (100.0%)
-     - 58 of 58 (100.0%)
+     - 149 of 149 (100.0%)
+     - 66 of 66 (100.0%)
    * - sched
-     - 417 of 423 (98.6%)
-     - 176 of 183 (96.2%)
+     - 427 of 430 (99.3%)
+     - 181 of 185 (97.8%)
    * - seq
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
    * - spad
-     - 165 of 165 (100.0%)
-     - 81 of 81 (100.0%)
+     - 172 of 172 (100.0%)
+     - 85 of 85 (100.0%)
    * - RAM wrappers (ram)
      - 20 of 20 (100.0%)
      - 14 of 14 (100.0%)
    * - Total
-     - 2,851 of 2,876 (99.1%)
-     - 1,232 of 1,254 (98.2%)
+     - 2,882 of 2,904 (99.2%)
+     - 1,249 of 1,268 (98.5%)
 
 Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
 
@@ -374,43 +374,7 @@ Seeds and run time
 
 ``make test`` runs ten seeds of ``random_N``: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Together they reach every functional cover point. It also runs seven wide seeds, two at the default build and one at each end of the parameter ranges. ``make regress``, which CI does not run, runs the seeds of ``dv/tests/regress_tests.txt``: 42 of ``random_N``, 32 at the default build and two at each end of the parameter ranges, and 30 wide seeds, 20 at the default build and two at each end of the ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Seeds
-     - Time
-     - Measured by
-   * - one seed, default build
-     - 1 to 4, 23
-     - 34 s to 48 s on one core
-     - ``make test`` (``top.random_1`` and the others)
-   * - the ten seeds of ``make test``, two at a time
-     - 10
-     - 3 min 3 s
-     - ``python3 dv/run_tests.py --only top.random_ --jobs 2``
-   * - the regression of the 42 seeds of ``random_N`` alone, two at a time
-     - 42
-     - 13 min 9 s
-     - ``make regress REGRESS_JOBS=2``, before the wide seeds were added
-   * - one wide seed, two at a time
-     - wide 1 to 6
-     - 34 s to 54 s
-     - ``python3 dv/run_tests.py --only random --jobs 2`` (``top.random_wide_1`` and the others)
-   * - the 17 seeds of ``make test``, two at a time
-     - 1 to 9, 23, wide 1 to 7
-     - 4 min 20 s
-     - ``python3 dv/run_tests.py --only random --jobs 2``
-   * - the 42 seeds of ``random_N`` in the regression, two at a time
-     - 42
-     - 8 min 4 s
-     - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only 'random_[0-9]' --jobs 2``
-   * - the 30 wide seeds of the regression, two at a time
-     - 30
-     - 9 min 53 s
-     - ``python3 dv/run_tests.py --listing dv/tests/regress_tests.txt --only random_wide --jobs 2``
-
-Every seed of ``random_N`` passed in these runs. The wide seeds found failures in the verification code only. Assertions of the design's checkers failed at a reset of one cycle, because the checkers judged the edge by ``rst_n`` after it, and they now use the sampled reset. The testbench and the trace checker expected a halt from a fetch error that returned after a force-disable (``top.random_wide_7_w64``), which the Errors section of the specification discards, and the checker allowed a fetch in progress at a disable 32 cycles in all, where all eight reads had been outstanding for most of them (``top.random_wide_27``). The times in the table are from before these changes.
+On the released tree ``make regress REGRESS_JOBS=2`` ran all 72 seeds, and every seed passed (17 min 44 s, beside other jobs). The ten seeds of ``random_N`` and the seven wide seeds of ``make test`` passed in the same tree's ``make ci`` run. The wide seeds first found failures in the verification code only. Assertions of the design's checkers failed at a reset of one cycle, because the checkers judged the edge by ``rst_n`` after it, and they now use the sampled reset. The testbench and the trace checker expected a halt from a fetch error that returned after a force-disable (``top.random_wide_7_w64``), which the Errors section of the specification discards, and the checker allowed a fetch in progress at a disable 32 cycles in all, where all eight reads had been outstanding for most of them (``top.random_wide_27``).
 
 Performance runs
 ----------------

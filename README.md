@@ -88,7 +88,7 @@ Cycle counts are on an idle engine with a 100-cycle memory model, from the descr
 | start bound, equal weights: jobs of one other queue before a newly active queue's head | at most 1, also for a newcomer in debt | at most 1 | `make test` (`top.start_bound`, `top.start_bound_debt`, `unit.sched`), `make formal` (`sched_start`) |
 | Decaps cycle count, valid against tampered ciphertext | equal at ML-KEM-768 (key in memory and in a slot) and ML-KEM-1024 (key in a slot), measured at the sequencer | equal | `make test` (`unit.seq`) |
 | Decaps cycle count at the ports, valid against tampered ciphertexts and other secret inputs | equal at all three parameter sets, key in memory and in a slot (table below) | equal | `make test` (`top.ct_decaps`, `top.ct_decaps_slot`) |
-| line and branch coverage of the RTL | 99.1% of lines, 98.2% of branches | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.2% of lines, 98.5% of branches | 90% | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
 Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
