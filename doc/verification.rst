@@ -215,7 +215,7 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - PASS
      - ``make formal``
 
-The results in the table are those of the last run of ``make formal``, made with ``FORMAL_JOBS=3`` beside the coverage and mutant runs, in which every proof passed and the longest (``dma_wr_iso``) took 801 s. An earlier run with ``FORMAL_JOBS=2`` took 18 minutes. In it the key store proof took 152 s, the completion unit proof 20 s, the scheduler proof 22 s, the register file proof 4 s, the sequencer proof 82 s and its cover run 64 s, the write engine proof 370 s, and the scratchpad proofs 672 s (codec) and 692 s (sampler), most of it in their induction steps. After the last RTL change, ``cpl_order``, ``regs_iso``, ``sched_start`` and ``dma_wr_iso`` were run again one at a time, with the ``.sby`` files that ``make formal`` runs, and passed. The inputs of the other five proofs have changed since only in white space, and they were not run again.
+The results in the table are those of ``make formal`` in the ``make ci`` run on the released tree (``FORMAL_JOBS`` at its default of half the cores, beside no other CI step), in which every proof passed: ``cpl_order`` in 16 s, ``dma_wr_iso`` in 417 s, ``keystore_iso`` in 83 s, ``regs_iso`` in 4 s, ``sched_start`` in 21 s, ``seq_iso`` in 68 s, ``seq_reach`` in 56 s, ``spad_iso_codec`` in 459 s and ``spad_iso_sampler`` in 477 s, most of the last two in their induction steps.
 
 The key store proof makes the seed RAM macros cut points. A harness register per slot records whether the slot may hold one queue's secret seed, and the RAM output may carry that seed only after a read of such a slot. Reset, binds, checks, reads and commits on both ports are otherwise unconstrained, except that no other queue commits the same seed. The checker keeps its own record of the slots that their owner has checked since the last bind or unbind and asserts that it equals the key store's, which makes the commit rule inductive.
 
@@ -255,7 +255,7 @@ A mutant is a deliberate one-line fault in the RTL, applied only to a copy of th
 
 ``make mutants`` copies the tracked tree into ``build/mutants/<id>/`` for each row, applies the change after checking that the old text is on the line, checks that the copy builds (slang on the test's file list) and runs the row's test there. A test that fails, by a check, an assertion or the watchdog, kills the mutant. A build error, a time-out, a line that is gone or a test that fails on the unmutated tree counts as a mutant that could not run. A mutant that survives its test is accepted only with a passing eqy proof named in the table, which compares the original unit with the mutated one, or with a waiver and its reason (two at most). Anything else fails the target. ``make mutants UNITS="keccak poly"`` runs the rows of some units. The results are written to ``build/mutants/results.txt``.
 
-The results below were measured by ``make mutants`` on all 30 rows, which took 396 s on eight cores. That run was made on an early version of the RTL, before the sequencer's issue logic was split out of ``dpq_seq`` and before later changes to the scheduler, the sampler and the scratchpad, and the whole target has not been run since. After the last RTL change, the rows whose lines have moved or changed file since that run (m02, m07, m11, m27, m30 and m31) and m13, whose file that change touched, were run alone by ``dv/mutants/run.py --ids``, the script of ``make mutants``, and each was killed by its test.
+The results below were measured by ``make mutants`` on all 30 rows in the ``make ci`` run on the released tree, which took 301 s. Each row's test first passed on the unmutated tree.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +277,7 @@ The two waivers are given in the table. Row m15 changes the reset value of ``s_a
 
 Three survivors of the first run got new test cases. The polynomial unit test now checks that a partition's lock stays high from the cycle after a locking command is taken until its ``done``, runs an NTT and an add cut off in the cycle after acceptance (m16), and runs NTTs, adds and subtracts back to back against the sum of their cycle budgets plus one pipeline fill (m20). The sampler test offers a second command from the cycle after the first is taken and checks both results (m22). One row (m28) left the table because its fault, a constant index past the end of an array, does not build, and a later draw added m31.
 
-No row fell on the completion unit or the key store. ``make ci`` runs every row. In runs of that time, the rows of every unit but the sequencer took 116 s (``make mutants UNITS="regs sched dma keccak sampler poly codec spad"``) and the sequencer's rows 381 s (``make mutants UNITS=seq``), most of it the eqy proof of m03.
+No row fell on the completion unit or the key store. ``make ci`` runs every row.
 
 Constrained-random test
 -----------------------
