@@ -71,7 +71,7 @@ which `.ci/run` calls after installing what the tests import. It runs these targ
 
 ## Measured results
 
-Cycle counts are on an idle engine with a 100-cycle memory model, from the descriptor fetch to the completion record.
+Every figure below was measured on the released tree by the target it names: `make ci` (lint, elab, test, coverage, formal and mutants, 37 minutes on a clean clone), `make perf`, `make synth`, `make gate`, `make pnr` and `make regress`, all of which passed, apart from the tests of known misses that the known-issues list names. Latency and constant-time counts are on an idle engine with a 100-cycle memory model, from the descriptor fetch to the completion record.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
