@@ -360,7 +360,7 @@ class Generator:
         self.s.cmd("poll", "p", 0, "P_SLOT_CMD", 0, 0, f"{1 << 31:x}", "priv", 5000)
 
     def phase(self, phase, queues):
-        s, rng = self.s, self.rng
+        rng = self.rng
         batches = {}
         for queue in queues:
             batches.setdefault(queue, 0)
@@ -391,21 +391,8 @@ class Generator:
                 for part in kinds:
                     self.post(queue, part, size if part != "keygen" else rng.choice(SIZES),
                               rng.random() < 0.2, chain)
-            self.doorbell(queue)
-            if queue in disabling:
-                events.append(("disable", queue))
-            slot = self.own_slot.get(queue)
-            if slot is not None and any(p["kind"] in ("keygen_slot", "decaps_slot")
-                                        for p in self.posted[queue][first:]) and rng.random() < 0.7:
-                events.append(("rebind", queue))
-            s.cmd("wait", rng.choice((0, 0, 50, 300, 1500)))
-            self.peek()
-            while events and rng.random() < 0.5:
-                self.event(*events.pop(0))
-        while events:
-            self.event(*events.pop(0))
-        for queue in halting:
-            s.cmd("restart", queue, 3000000)
+            self.ring_and_step(queue, first, queue in disabling, events, 0.7)
+        self.end_phase(events, halting, 3000000)
 
     def peek(self):
         rng = self.rng
@@ -434,7 +421,7 @@ class Generator:
     def wide_phase(self, queues):
         """A phase in which halts also hit queues that own a key slot, with jobs on the slot in
         flight, and a queue may be disabled and halt in the same phase."""
-        s, rng = self.s, self.rng
+        rng = self.rng
         batches = {}
         for queue in queues:
             batches.setdefault(queue, 0)
@@ -493,22 +480,32 @@ class Generator:
                 for part in kinds:
                     self.post(queue, part, size if part != "keygen" else rng.choice(SIZES),
                               rng.random() < 0.2, chain)
-            self.doorbell(queue)
-            if queue in disabling:
-                events.append(("disable", queue))
-            slot = self.own_slot.get(queue)
-            if slot is not None and any(p["kind"] in ("keygen_slot", "decaps_slot")
-                                        for p in self.posted[queue][first:]) and rng.random() < 0.5:
-                events.append(("rebind", queue))
-            s.cmd("wait", rng.choice((0, 0, 50, 300, 1500)))
-            self.peek()
-            while events and rng.random() < 0.5:
-                self.event(*events.pop(0))
+            self.ring_and_step(queue, first, queue in disabling, events, 0.5)
+        self.end_phase(events, halting, 300000)
+
+    def ring_and_step(self, queue, first, disable, events, rebind_odds):
+        """Ring the doorbell of a queue whose jobs from `first` on are posted, queue its disable
+        and perhaps a rebind of its slot, wait, and let some of the phase's events happen."""
+        s, rng = self.s, self.rng
+        self.doorbell(queue)
+        if disable:
+            events.append(("disable", queue))
+        slot = self.own_slot.get(queue)
+        if slot is not None and any(p["kind"] in ("keygen_slot", "decaps_slot")
+                                    for p in self.posted[queue][first:]) and rng.random() < rebind_odds:
+            events.append(("rebind", queue))
+        s.cmd("wait", rng.choice((0, 0, 50, 300, 1500)))
+        self.peek()
+        while events and rng.random() < 0.5:
+            self.event(*events.pop(0))
+
+    def end_phase(self, events, halting, halt_wait):
+        """Let the phase's remaining events happen, then restart each halting queue once its
+        halt is seen, waiting at most `halt_wait` cycles for it."""
         while events:
             self.event(*events.pop(0))
-        # a halt that never comes ends the test here, rather than at the watchdog
         for queue in halting:
-            s.cmd("restart", queue, 300000)
+            self.s.cmd("restart", queue, halt_wait)
 
     def halt_fault(self, queue, seq, site=None):
         rng = self.rng
