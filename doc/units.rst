@@ -87,3 +87,100 @@ The scheduler offers a job to a context whose ``ctx_free`` bit is high by a one-
 The completion unit takes records from the scheduler in any order and writes each queue's records in ring order. It writes a queue's next record only after the previous one's OKAY response. ``drop[q]`` discards the queue's records that are not yet written, and ``halt_valid`` reports a completion write that failed, with the index of the record that has none.
 
 Every index on ``qcfg`` and in the scheduler and completion unit is kept modulo 2^(n+1), where n is the queue's ``ring_log2``. The register file changes ``ring_log2`` only for a queue that is disabled, not busy and has an empty ring, and it wraps the queue's ``doorbell`` to the new size in the same cycle. The scheduler's head and the completion unit's ``cpl_index`` wrap in the cycle after, while the queue is still disabled and before any register read that is ordered after the write.
+
+ML-DSA signing engine
+---------------------
+
+The ML-DSA signing engine (``dpq_dsa_top``) is built from its own units, named ``dpq_dsa_*``, and from the Keccak unit and RAM wrappers of the ML-KEM engine. Types, widths and encodings are in the package ``dpq_dsa_pkg``. Every unit has ``clk`` and a synchronous active-low ``rst_n`` first, holds its command ``ready`` low in reset, and completes no transfer while ``rst_n`` is low.
+
+Storage
+~~~~~~~
+
+Coefficients are 23 bits wide and always fully reduced to [0, q) with q = 8380417, so a negative value v is held as v + q. Every unit asserts that every coefficient it writes is below q. A polynomial fills one of 48 slots and is accessed in quads. Quad i holds coefficients 4i to 4i+3, coefficient 4i+k in bits 23k+22 to 23k of a ``dsa_quad_t``, and is two bank words of two coefficients each. Normal-domain polynomials are held in natural order. NTT-domain polynomials are held in the order in which FIPS 204, Algorithm 41, outputs them, which is also the order in which RejNTTPoly produces a matrix entry.
+
+Quad i of slot s lies in bank pair p = ``dsa_pair(s, i)`` = {i[1] ^ s[1], i[0] ^ i[5] ^ s[0]}, in banks 2p and 2p+1, at row ``dsa_row(s, i)`` = {s, i[5:2]}. For a fixed slot the map from quad to pair and row is one to one, because the row gives i[5:2] and the pair then gives i[1] and i[0]. Each bank pair has one read and one write port a cycle. The polynomial unit's access groups fall in distinct pairs:
+
+================================= ============================================ ===========================================================
+Access group                      Quads in one cycle                           Why the pairs differ
+================================= ============================================ ===========================================================
+NTT layer, reads                  c and c+32 of one slot                       i[5] differs, so bit 0 of the pair differs
+NTT layer, writes                 2c and 2c+1 of one slot                      i[0] differs, so bit 0 of the pair differs
+inverse NTT layer, reads          2c and 2c+1 of one slot                      as NTT writes
+inverse NTT layer, writes         c and c+32 of one slot                       as NTT reads
+MUL, ADD, SUB reads               quad i of slots a and b                      a and b differ in bits 1:0, so the pairs differ
+MAC reads                         quad i of slots a, b and c                   a, b and c differ pairwise in bits 1:0
+pointwise writes                  one quad                                     a single write
+================================= ============================================ ===========================================================
+
+The slot rules of the last three rows are kept by the sequencer's slot allocation and asserted by the scratchpad's checker for the polynomial unit. The polynomial unit thus uses at most two or three read ports and two write ports a cycle, and the sampler and codec take the rest.
+
+Common interfaces
+~~~~~~~~~~~~~~~~~
+
+``dpq_dsa_cmd_if``
+  The sequencer drives ``valid`` and ``cmd`` (a ``dsa_cmd_t``), and the unit takes the command in a cycle with ``valid`` and ``ready`` high. The unit pulses ``done`` once for every command, in order, with ``flag`` carrying its result bit (a failed check or an out-of-range coefficient in the codec, a SampleInBall shortfall in the sampler, zero elsewhere). ``done`` comes once every scratchpad write of the command has been taken and every output beat has been taken. ``abort`` is a level from the sequencer. While it is high a unit stops its command within a few cycles, writes nothing more, gives ``done`` for the command and holds ``ready`` low.
+
+``dpq_dsa_rd_if``
+  One read lane of the scratchpad. A request (``req_slot``, ``req_quad``) is taken in a cycle with ``req_valid`` and ``req_ready`` high, and ``rsp_valid`` with ``rsp_data`` follows exactly ``DSA_SPAD_RD_LATENCY`` (2) cycles later, with no backpressure.
+
+``dpq_dsa_wr_if``
+  One write lane of the scratchpad. A write (``slot``, ``quad``, ``data``) is taken in a cycle with ``valid`` and ``ready`` high and is performed in that cycle, so a read taken in any later cycle sees it. A read and a write of one quad taken in the same cycle return the old value.
+
+``dpq_dsa_dma_if``
+  The sequencer's requests to the DMA. A read segment (``rd_addr``, ``rd_len``, ``rd_prefix`` with ``rd_prefix_data``, ``rd_last``) is taken with ``rd_valid`` and ``rd_ready`` high. Its bytes follow on the DMA's read stream, after the two prefix bytes (``rd_prefix_data[7:0]`` first) when ``rd_prefix`` is set. Consecutive segments are packed into one stream up to a segment with ``rd_last``. Every beat of the stream carries eight bytes except its last one, which carries 1 to 8, or none when the whole stream is empty. The sigma write (``wr_addr``, ``wr_len``) takes its bytes from the sequencer's stream and pulses ``wr_done`` after its last OKAY response. ``err`` pulses once on the first error response, with ``err_code``. ``abort`` is a level that stops new AXI requests and drops read data. ``idle`` is high when no AXI transaction is outstanding and nothing is queued. ``stream_id`` is the job's ``AxUSER``.
+
+``dpq_dsa_job_if``
+  The register file pulses ``start`` with the job registers and the result of the configuration check in ``job`` (a ``dsa_job_t``), and pulses ``abort``. The sequencer answers with ``init_done``, ``busy``, and a one-cycle ``done`` with ``status``, ``detail`` and ``iterations``.
+
+The Keccak unit keeps the ML-KEM engine's ``dpq_cmd_if`` and ``dpq_stream_if``, with context 0 and ``abort[0]``.
+
+Units
+~~~~~
+
+``dpq_dsa_regs``
+  Ports: the flat AXI4-Lite subordinate ``s_axil_*``, ``job`` (``dpq_dsa_job_if.regs``), ``irq``. Parameters ``MIN_LOOP_LIMIT`` and ``AXI_DATA_WIDTH``. It holds every register of the specification, runs the configuration check when it takes ``START``, and counts ``CYCLES``.
+
+``dpq_dsa_dma``
+  Ports: ``dma`` (``dpq_dsa_dma_if.dma``), ``rd`` (``dpq_stream_if.src``), ``wr`` (``dpq_stream_if.snk``) and the flat AXI4 manager ``m_axi_*``. Parameter ``AXI_DATA_WIDTH``. The read engine packs bytes from any address and length into stream beats and keeps up to eight bursts outstanding. The write engine issues a write address only when it holds the burst's data.
+
+``dpq_dsa_seq``
+  Ports: ``job`` (``dpq_dsa_job_if.seq``), ``dma`` (``dpq_dsa_dma_if.seq``), ``dma_rd`` (snk), ``dma_wr`` (src), ``kec_cmd`` (``dpq_cmd_if.seq``), ``kec_absorb`` (src), ``kec_squeeze`` (snk), ``kec_stop`` (output), ``poly_cmd``, ``smp_cmd``, ``cod_cmd`` (``dpq_dsa_cmd_if.seq``), ``smp_bytes`` (src), ``smp_stop`` (input), ``cod_in`` (src), ``cod_out`` (snk), ``scrub_req`` (output), ``scrub_busy`` (input), and the DRBG port. The sequencer issues one microcoded program (``dpq_dsa_ucode_pkg``) in order for every parameter set and mode. A scoreboard with an entry per slot and per seed field holds a command back while a running command of another unit uses one of its slots or seed fields. It holds the seed registers and routes the byte streams between the DMA, the seed registers, the Keccak unit, the sampler and the codec. It counts kappa and the iterations, makes the one accept-or-reject decision at the end of each iteration, and scrubs before every status.
+
+``dpq_keccak``
+  The ML-KEM engine's Keccak unit, used unchanged. SHAKE128 squeezes one block of 168 bytes about every 25 cycles, because the next permutation runs while a block drains.
+
+``dpq_dsa_sampler``
+  Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``bytes`` (``dpq_stream_if.snk``), ``squeeze_stop`` (output), ``wr`` (``dpq_dsa_wr_if.client``). ``DSA_SMP_REJ_NTT`` runs RejNTTPoly on an unbounded SHAKE128 squeeze at a full beat a cycle and raises ``squeeze_stop`` at the 256th coefficient, which it holds until the cycle after it takes its next command. ``DSA_SMP_MASK`` unpacks 576 or 640 bytes for ExpandMask. ``DSA_SMP_BALL`` runs SampleInBall on exactly 272 bytes and sets ``flag`` when they hold fewer than tau positions. Each writes ``slot_c``.
+
+``dpq_dsa_poly``
+  Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``rd_a``, ``rd_b``, ``rd_c`` (``dpq_dsa_rd_if.client``), ``wr_a``, ``wr_b`` (``dpq_dsa_wr_if.client``). Four butterflies modulo q.
+
+  ==================== ================================================================== ==============================================
+  Operation            Effect                                                             Slot rule
+  ==================== ================================================================== ==============================================
+  ``DSA_POLY_NTT``     ``slot_a`` = NTT(``slot_a``), ``slot_b`` is scratch                ``slot_a`` and ``slot_b`` differ
+  ``DSA_POLY_INTT``    ``slot_a`` = NTT^-1(``slot_a``) with the scale 256^-1              ``slot_a`` and ``slot_b`` differ
+  ``DSA_POLY_MUL``     ``slot_c`` = ``slot_a`` o ``slot_b``                               ``slot_a``, ``slot_b`` differ in bits 1:0
+  ``DSA_POLY_MAC``     ``slot_c`` = ``slot_a`` o ``slot_b`` + ``slot_c``                  all three differ pairwise in bits 1:0
+  ``DSA_POLY_ADD``     ``slot_c`` = ``slot_a`` + ``slot_b``                               as ``DSA_POLY_MUL``
+  ``DSA_POLY_SUB``     ``slot_c`` = ``slot_a`` - ``slot_b``                               as ``DSA_POLY_MUL``
+  ==================== ================================================================== ==============================================
+
+``dpq_dsa_codec``
+  Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``in`` (``dpq_stream_if.snk``), ``out`` (``dpq_stream_if.src``), ``rd_a``, ``rd_b``, ``rd_c`` (``dpq_dsa_rd_if.client``), ``wr`` (``dpq_dsa_wr_if.client``). Every operation handles every coefficient whatever the data.
+
+  ======================== ================================================================================= ==============================================================
+  Operation                Effect                                                                            ``flag``
+  ======================== ================================================================================= ==============================================================
+  ``DSA_COD_UNPACK_ETA``   96 or 128 bytes from ``in`` to ``slot_c``, coefficient eta - value                a value above 2 eta
+  ``DSA_COD_UNPACK_T0``    416 bytes from ``in`` to ``slot_c``, coefficient 2^12 - value                     zero
+  ``DSA_COD_W1_ENCODE``    w1Encode(HighBits(``slot_a``)) on ``out``, ``last`` only with ``cmd.last``        zero
+  ``DSA_COD_CHECK_Z``      reads ``slot_a``                                                                  norm of z at or above gamma1 - beta
+  ``DSA_COD_HINT``         reads w (``slot_a``), cs2 (``slot_b``), ct0 (``slot_c``) of row ``cmd.row``,      norm of LowBits(w - cs2) at or above gamma2 - beta, norm of ct0
+                           keeps MakeHint(-ct0, w - cs2 + ct0), ``first`` clears the hint state              at or above gamma2, or with ``last`` a hint count above omega
+  ``DSA_COD_PACK_Z``       BitPack(z, gamma1 - 1, gamma1) of ``slot_a`` on ``out``                           zero
+  ``DSA_COD_PACK_HINT``    HintBitPack on ``out``, the last beat with ``last``                               zero
+  ======================== ================================================================================= ==============================================================
+
+``dpq_dsa_spad``
+  Ports: ``poly_rd_a``, ``poly_rd_b``, ``poly_rd_c``, ``cod_rd_a``, ``cod_rd_b``, ``cod_rd_c`` (``dpq_dsa_rd_if.spad``), ``poly_wr_a``, ``poly_wr_b``, ``cod_wr``, ``smp_wr`` (``dpq_dsa_wr_if.spad``), ``scrub_req`` (input pulse), ``scrub_busy`` (output). The polynomial unit's lanes always win and are never refused outside a scrub. The codec's and sampler's lanes take the ports left free, each on its own handshake, the codec's read lanes in the order a, b, c and the codec's write ahead of the sampler's. A scrub, after reset or on ``scrub_req``, writes zero to every row while ``scrub_busy`` is high, and every lane is refused meanwhile.
