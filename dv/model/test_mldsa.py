@@ -1,10 +1,12 @@
 import hashlib
+import pathlib
 import random
+import re
 
 import numpy as np
 import pytest
 
-from . import mldsa
+from . import dsa_engine, mldsa
 
 Q = mldsa.Q
 N = mldsa.N
@@ -405,3 +407,266 @@ def test_prehash_sign_verifies(keypair):
     assert mldsa.hash_verify(params, pair.pk, b"digest me", sigma, b"", "SHA-512")
     assert not mldsa.hash_verify(params, pair.pk, b"digest me", sigma, b"", "SHA-256")
     assert not mldsa.verify(params, pair.pk, b"digest me", sigma)
+
+
+# engine model
+
+Cfg = dsa_engine.Cfg
+Mode = dsa_engine.Mode
+Status = dsa_engine.Status
+TOP = 1 << 40
+PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "dpq_dsa_pkg.sv"
+
+
+def package_enum(text, type_name):
+    body = re.search(r"typedef enum logic \[\d+:0\] \{([^}]*)\}\s*" + type_name + ";", text).group(1)
+    return {name: int(value) for name, value in re.findall(r"(\w+)\s*=\s*\d+'[dh](\w+)", body)}
+
+
+def package_constant(text, name):
+    match = re.search(r"localparam\s+[^;=]*\b" + name + r"\s*=\s*(?:\d+'h)?([0-9A-Fa-f_]+);", text)
+    assert match, name
+    return int(match.group(1).replace("_", ""), 16 if "'h" in match.group(0) else 10)
+
+
+def test_engine_encodings_match_package():
+    text = PACKAGE.read_text()
+    assert package_enum(text, "dsa_status_e") == {f"DSA_ST_{s.name}": s.value for s in Status}
+    assert package_enum(text, "dsa_cfg_e") == {f"DSA_CFG_{c.name}": c.value for c in Cfg}
+    assert package_enum(text, "dsa_bus_e") == {f"DSA_BUS_{b.name}": b.value for b in dsa_engine.Bus}
+    pset = package_enum(text, "dsa_pset_e")
+    assert {k: v for k, v in pset.items() if k != "DSA_PSET_BAD"} == {
+        f"DSA_PSET_{p.name[-2:]}": p.value for p in dsa_engine.Pset
+    }
+    mode = package_enum(text, "dsa_mode_e")
+    assert {k: v for k, v in mode.items() if k != "DSA_MODE_BAD"} == {f"DSA_MODE_{m.name}": m.value for m in Mode}
+    for reg in dsa_engine.Reg:
+        assert package_constant(text, f"DSA_REG_{reg.name}") == reg.value
+    assert package_constant(text, "DSA_ID_VALUE") == dsa_engine.ID_VALUE
+    assert package_constant(text, "DSA_LOOP_LIMIT_FLOOR") == dsa_engine.LOOP_LIMIT_FLOOR
+    assert package_constant(text, "DSA_LOOP_LIMIT_CAP") == dsa_engine.LOOP_LIMIT_CAP
+    assert package_constant(text, "DSA_BALL_BLOCKS") * mldsa.SHAKE256_RATE == dsa_engine.BALL_BYTES
+    assert package_constant(text, "DSA_STATUS_CODE_LSB") == dsa_engine.STATUS_CODE_SHIFT
+    assert package_constant(text, "DSA_STATUS_DETAIL_LSB") == dsa_engine.STATUS_DETAIL_SHIFT
+    assert package_constant(text, "DSA_JOB_MODE_LSB") == dsa_engine.JOB_MODE_SHIFT
+    assert package_constant(text, "DSA_JOB_HEDGED_BIT") == dsa_engine.JOB_HEDGED_BIT
+
+
+def test_loop_limit_cap_keeps_the_nonce_in_two_bytes():
+    cap = dsa_engine.LOOP_LIMIT_CAP
+    assert (cap - 1) * 7 + 6 < 1 << 16 <= cap * 7 + 6
+    assert not dsa_engine.loop_limit_accepted(813) and dsa_engine.loop_limit_accepted(814)
+    assert dsa_engine.loop_limit_accepted(cap) and not dsa_engine.loop_limit_accepted(cap + 1)
+    assert dsa_engine.loop_limit_accepted(2, min_loop_limit=2)
+    assert not dsa_engine.loop_limit_accepted(1, min_loop_limit=2)
+
+
+def valid_job(**changes):
+    fields = dict(pset=1, mode=Mode.PURE, sk_addr=0x1000, msg_addr=0x3001, msg_len=10, ctx_addr=0x4003,
+                  ctx_len=3, sig_addr=0x6000)
+    fields.update(changes)
+    return dsa_engine.Job(**fields)
+
+
+def test_config_rules_alone():
+    assert dsa_engine.config_error(valid_job()) == Cfg.OK
+    cases = [
+        (dict(pset=3), Cfg.PSET),
+        (dict(mode=3), Cfg.MODE),
+        (dict(ctx_len=256), Cfg.CTX_LEN),
+        (dict(ctx_len=0xFFFFFFFF), Cfg.CTX_LEN),
+        (dict(mode=Mode.MU, msg_addr=0x3008), Cfg.MU_ALIGN),
+        (dict(sig_addr=0x6001), Cfg.SIG_ALIGN),
+        (dict(sig_addr=0x600F), Cfg.SIG_ALIGN),
+    ]
+    cases += [(dict(sk_addr=0x1000 + low), Cfg.SK_ALIGN) for low in (1, 2, 4, 8, 15)]
+    for changes, rule in cases:
+        assert dsa_engine.config_error(valid_job(**changes)) == rule, changes
+
+
+def test_config_rule_order():
+    assert dsa_engine.config_error(valid_job(pset=3, mode=3, sk_addr=1)) == Cfg.PSET
+    assert dsa_engine.config_error(valid_job(mode=3, sk_addr=1, sig_addr=1)) == Cfg.MODE
+    assert dsa_engine.config_error(valid_job(ctx_len=256, sk_addr=1)) == Cfg.CTX_LEN
+    assert dsa_engine.config_error(valid_job(mode=Mode.MU, sk_addr=1, msg_addr=1)) == Cfg.SK_ALIGN
+    assert dsa_engine.config_error(valid_job(mode=Mode.MU, msg_addr=1, sig_addr=1)) == Cfg.MU_ALIGN
+    assert dsa_engine.config_error(valid_job(sig_addr=1, sk_addr=TOP - 16)) == Cfg.SIG_ALIGN
+    assert dsa_engine.config_error(valid_job(ctx_len=256, sig_addr=TOP - 16)) == Cfg.CTX_LEN
+
+
+def test_config_rules_that_depend_on_mode():
+    # ctx length and ctx range are PURE rules, mu alignment a MU rule
+    for mode in (Mode.RAW, Mode.MU):
+        assert dsa_engine.config_error(valid_job(mode=mode, msg_addr=0x3000, ctx_len=256)) == Cfg.OK
+        assert dsa_engine.config_error(valid_job(mode=mode, msg_addr=0x3000, ctx_addr=TOP - 1, ctx_len=255)) == Cfg.OK
+    for mode in (Mode.PURE, Mode.RAW):
+        assert dsa_engine.config_error(valid_job(mode=mode, msg_addr=0x3001)) == Cfg.OK
+    assert dsa_engine.config_error(valid_job(mode=Mode.MU, msg_addr=0x3000, msg_len=0xFFFFFFFF)) == Cfg.OK
+
+
+@pytest.mark.parametrize("pset", [0, 1, 2])
+def test_config_range_boundaries(pset):
+    params = dsa_engine.PSET_PARAMS[dsa_engine.Pset(pset)]
+
+    def rule(**changes):
+        return dsa_engine.config_error(valid_job(pset=pset, **changes))
+
+    sk_top = TOP - params.sk_bytes
+    sig_top = TOP - params.sig_bytes
+    assert sk_top % 16 == 0
+    assert rule(sk_addr=sk_top) == Cfg.OK and rule(sk_addr=sk_top + 16) == Cfg.RANGE
+    # sigma sizes are not multiples of 16, so the last aligned address before the end is used
+    aligned = sig_top - sig_top % 16
+    assert rule(sig_addr=aligned) == Cfg.OK and rule(sig_addr=aligned + 16) == Cfg.RANGE
+    for mode in (Mode.PURE, Mode.RAW):
+        assert rule(mode=mode, msg_addr=TOP - 10, msg_len=10) == Cfg.OK
+        assert rule(mode=mode, msg_addr=TOP - 10, msg_len=11) == Cfg.RANGE
+        assert rule(mode=mode, msg_addr=TOP - 1, msg_len=0) == Cfg.OK
+        assert rule(mode=mode, msg_addr=0, msg_len=0xFFFFFFFF) == Cfg.OK
+        assert rule(mode=mode, msg_addr=TOP - 0xFFFFFFFF, msg_len=0xFFFFFFFF) == Cfg.OK
+        assert rule(mode=mode, msg_addr=TOP - 0xFFFFFFFF + 1, msg_len=0xFFFFFFFF) == Cfg.RANGE
+    assert rule(ctx_addr=TOP - 255, ctx_len=255) == Cfg.OK
+    assert rule(ctx_addr=TOP - 254, ctx_len=255) == Cfg.RANGE
+    assert rule(ctx_addr=TOP - 1, ctx_len=0) == Cfg.OK
+    assert rule(mode=Mode.MU, msg_addr=TOP - 64) == Cfg.OK
+    assert rule(mode=Mode.MU, msg_addr=TOP - 48) == Cfg.RANGE
+
+
+def test_job_registers_round_trip():
+    job = valid_job(pset=2, mode=Mode.RAW, hedged=True, sk_addr=0xAB_1234_5670, msg_addr=TOP - 1,
+                    ctx_len=0xFFFFFFFF, sig_addr=0x12_0000_0010, stream_id=0xA5, loop_limit=9000)
+    writes = dict(job.register_writes())
+    assert writes[dsa_engine.Reg.JOB] == 0x112
+    assert writes[dsa_engine.Reg.SK_ADDR_HI] == 0xAB and writes[dsa_engine.Reg.SK_ADDR_LO] == 0x1234_5670
+    assert dsa_engine.Job.from_registers(writes) == job
+    with pytest.raises(ValueError):
+        valid_job(sk_addr=TOP)
+    assert dsa_engine.status_word(Status.BUS_ERROR, dsa_engine.Bus.WRITE_DECERR) == 0x4040A
+
+
+def bus_words(buffer, data_width):
+    span = dsa_engine.read_span(buffer, data_width)
+    return span.bus_start, span.bus_end
+
+
+def test_read_spans_follow_the_bus_width():
+    buffer = dsa_engine.Buffer("message", 0x1003, 0x1D)
+    assert bus_words(buffer, 128) == (0x1000, 0x1020)
+    assert bus_words(buffer, 64) == (0x1000, 0x1020)
+    buffer = dsa_engine.Buffer("message", 0x1009, 0x8)
+    assert bus_words(buffer, 128) == (0x1000, 0x1020)
+    assert bus_words(buffer, 64) == (0x1008, 0x1018)
+    span = dsa_engine.read_span(dsa_engine.Buffer("ctx", 0x1000, 0), 128)
+    assert not span.covers(0x1000)
+
+
+@pytest.fixture(scope="module")
+def engine_setup():
+    params = mldsa.ML_DSA_44
+    pair = mldsa.keygen_internal(params, bytes(range(1, 33)))
+    memory = dsa_engine.Memory()
+    memory.write(0x1000, pair.sk)
+    memory.write(0x3001, b"engine message")
+    memory.write(0x4003, b"abc")
+    return params, pair, memory
+
+
+def engine_job(**changes):
+    fields = dict(pset=0, msg_len=len(b"engine message"))
+    fields.update(changes)
+    return valid_job(**fields)
+
+
+def test_engine_pure_raw_and_mu_modes(engine_setup):
+    params, pair, memory = engine_setup
+    expected = mldsa.sign(params, pair.sk, b"engine message", b"abc")
+    outcome = dsa_engine.run_job(engine_job(), memory)
+    assert (outcome.status, outcome.detail) == (Status.OK, 0)
+    assert outcome.sigma == expected and outcome.sig_addr == 0x6000
+    assert outcome.iterations == mldsa.sign_internal(params, pair.sk, mldsa.pure_message(b"engine message", b"abc"),
+                                                     bytes(32)).iterations
+    assert [s.name for s in outcome.reads] == ["sk", "ctx", "message"]
+    assert mldsa.verify(params, pair.pk, b"engine message", outcome.sigma, b"abc")
+
+    raw = dsa_engine.Memory()
+    raw.bytes = dict(memory.bytes)
+    formatted = mldsa.pure_message(b"engine message", b"abc")
+    raw.write(0x8000, formatted)
+    outcome = dsa_engine.run_job(engine_job(mode=Mode.RAW, msg_addr=0x8000, msg_len=len(formatted)), raw)
+    assert outcome.sigma == expected
+    raw.write(0x9000, outcome.mu)
+    outcome = dsa_engine.run_job(engine_job(mode=Mode.MU, msg_addr=0x9000, msg_len=0), raw)
+    assert outcome.sigma == expected
+    assert [(s.name, s.size) for s in outcome.reads] == [("sk", params.sk_bytes), ("mu", 64)]
+
+
+def test_engine_hedged_takes_four_drbg_words(engine_setup):
+    params, pair, memory = engine_setup
+    rnd = bytes(range(100, 132))
+    words = dsa_engine.drbg_words(rnd) + [0xFFFF]
+    outcome = dsa_engine.run_job(engine_job(hedged=True), memory, drbg=words)
+    assert outcome.drbg_words == (4, 4) and outcome.rnd == rnd
+    assert outcome.sigma == mldsa.sign(params, pair.sk, b"engine message", b"abc", rnd)
+    assert words[0] & 0xFF == 100
+    with pytest.raises(ValueError):
+        dsa_engine.run_job(engine_job(hedged=True), memory, drbg=words[:3])
+
+
+def test_engine_config_error_reads_nothing(engine_setup):
+    _, _, memory = engine_setup
+    outcome = dsa_engine.run_job(engine_job(hedged=True, sig_addr=0x6008), memory)
+    assert (outcome.status, outcome.detail, outcome.iterations) == (Status.CONFIG_ERROR, Cfg.SIG_ALIGN, 0)
+    assert outcome.reads == [] and outcome.sigma is None and outcome.drbg_words == (0, 0)
+
+
+def test_engine_sk_invalid(engine_setup):
+    params, pair, memory = engine_setup
+    bad = dsa_engine.Memory()
+    bad.bytes = dict(memory.bytes)
+    bad.write(0x1000, set_packed_value(params, pair.sk, params.l + params.k - 1, 255, 7))
+    outcome = dsa_engine.run_job(engine_job(), bad)
+    assert (outcome.status, outcome.detail, outcome.iterations) == (Status.SK_INVALID, 0, 0)
+    assert outcome.sigma is None and outcome.signature is None
+    assert [(s.name, s.required) for s in outcome.reads] == [("sk", True), ("ctx", False), ("message", False)]
+    # the specification does not order SK_INVALID against a read error of the message
+    outcome = dsa_engine.run_job(engine_job(hedged=True), bad, drbg=[1, 2, 3, 4], faults=[dsa_engine.ReadFault(0x3005)])
+    assert outcome.allowed == [(Status.SK_INVALID, 0), (Status.BUS_ERROR, dsa_engine.Bus.READ_SLVERR)]
+    assert outcome.permits(Status.BUS_ERROR, 1) and not outcome.permits(Status.BUS_ERROR, 2)
+    assert outcome.drbg_words == (0, 4)
+
+
+def test_engine_loop_limit(engine_setup):
+    params, pair, memory = engine_setup
+    full = dsa_engine.run_job(engine_job(), memory)
+    assert full.iterations > 1, "the fixture message must need more than one iteration"
+    limited = dsa_engine.run_job(engine_job(loop_limit=full.iterations - 1), memory)
+    assert (limited.status, limited.iterations) == (Status.LOOP_LIMIT, full.iterations - 1)
+    assert limited.sigma is None and limited.signature is None
+    exact = dsa_engine.run_job(engine_job(loop_limit=full.iterations), memory)
+    assert exact.status == Status.OK and exact.sigma == full.sigma
+
+
+def test_engine_bus_errors(engine_setup):
+    params, _, memory = engine_setup
+    Fault, Bus, Resp = dsa_engine.ReadFault, dsa_engine.Bus, dsa_engine.Resp
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[Fault(0x1000 + params.sk_bytes - 1, Resp.DECERR)])
+    assert (outcome.status, outcome.detail, outcome.iterations) == (Status.BUS_ERROR, Bus.READ_DECERR, 0)
+    assert outcome.sigma is None
+    # the bus word below an unaligned message is read, the one after its end is not
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[Fault(0x3000)])
+    assert (outcome.status, outcome.detail) == (Status.BUS_ERROR, Bus.READ_SLVERR)
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[Fault(0x3010)])
+    assert outcome.status == Status.OK
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[Fault(0x3018)], data_width=64)
+    assert outcome.status == Status.OK
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[Fault(0x3008)], data_width=64)
+    assert outcome.status == Status.BUS_ERROR
+    # ctx is not read in RAW mode
+    outcome = dsa_engine.run_job(engine_job(mode=Mode.RAW), memory, faults=[Fault(0x4003)])
+    assert outcome.status == Status.OK
+    write = dsa_engine.WriteFault(0x6000 + params.sig_bytes - 1, Resp.SLVERR)
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[write])
+    assert (outcome.status, outcome.detail) == (Status.BUS_ERROR, Bus.WRITE_SLVERR)
+    assert outcome.sigma is None and outcome.signature is not None and outcome.iterations >= 1
+    outcome = dsa_engine.run_job(engine_job(), memory, faults=[dsa_engine.WriteFault(0x6000 + params.sig_bytes)])
+    assert outcome.status == Status.OK
