@@ -27,3 +27,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dpq_cpl_if.sv" -match "*'halt_index'*"
 
 // the scheduler's order tree keeps its nodes in one array, each node reading two others
 split_var -module "dpq_sched_order" -var "node"
+
+// the job interface's payload and the register file's port on it share the name 'job'
+lint_off -rule VARHIDDEN -file "*rtl/dpq_dsa_job_if.sv" -match "*'job'*"
+
+// the ML-DSA package holds the whole register map, parameter-set tables and bank map for every
+// unit, software and tests, so not every constant has a reader in each build
+lint_off -rule UNUSEDPARAM -file "*rtl/dpq_dsa_pkg.sv"
+
+// bank and row maps take whole slot and quad words so that every caller passes the same types
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dpq_dsa_pkg.sv" -match "*function variable*"
