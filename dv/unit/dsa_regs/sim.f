@@ -1,0 +1,5 @@
+rtl/dpq_dsa_pkg.sv
+rtl/dpq_dsa_job_if.sv
+rtl/dpq_dsa_regs.sv
+rtl/dpq_dsa_regs_chk.sv
+dv/unit/dsa_regs/tb_dsa_regs.sv
