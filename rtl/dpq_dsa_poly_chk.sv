@@ -3,7 +3,7 @@ module dpq_dsa_poly_chk
   import dpq_dsa_pkg::*;
 #(
     parameter int unsigned WRITE_LATENCY = 9,
-    parameter int unsigned FIFO_DEPTH = 4,
+    parameter int unsigned FIFO_DEPTH = 16,
     parameter int unsigned DONE_BOUND = 300,
     parameter int unsigned ABORT_BOUND = 16
 ) (
@@ -30,6 +30,7 @@ module dpq_dsa_poly_chk
   localparam int unsigned READ_LANES = 3;
   localparam int unsigned WRITE_LANES = 2;
   localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH);
+  localparam logic [FIFO_W:0] FIFO_LIMIT = (FIFO_W + 1)'(FIFO_DEPTH);
   localparam logic [DSA_SLOT_W-1:0] SLOT_LIMIT = DSA_SLOT_W'(DSA_SLOTS);
   localparam dsa_coef_t COEF_LIMIT = DSA_COEF_W'(DSA_Q);
   localparam int NEVER = -1000000;
@@ -243,6 +244,7 @@ module dpq_dsa_poly_chk
   logic [FIFO_W-1:0] tail_q;
   logic [FIFO_W:0] count_q;
   int abort_age_q;
+  logic [FIFO_W:0] aborted_q;
   logic pop;
 
   assign pop = cmd_done && count_q != '0;
@@ -253,6 +255,7 @@ module dpq_dsa_poly_chk
       tail_q <= '0;
       count_q <= '0;
       abort_age_q <= 0;
+      aborted_q <= '0;
     end else begin
       if (accept) begin
         open_start_q[tail_q] <= cycle_q;
@@ -262,6 +265,8 @@ module dpq_dsa_poly_chk
       count_q <= count_q + (FIFO_W + 1)'(accept) - (FIFO_W + 1)'(pop);
       if (cmd_abort && count_q != '0 && !pop) abort_age_q <= abort_age_q + 1;
       else abort_age_q <= 0;
+      if (cmd_abort) aborted_q <= count_q + (FIFO_W + 1)'(accept) - (FIFO_W + 1)'(pop);
+      else if (pop && aborted_q != '0) aborted_q <= aborted_q - 1'b1;
     end
   end
 
@@ -269,9 +274,9 @@ module dpq_dsa_poly_chk
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_done |-> count_q != '0)
   else $error("dsa poly: done without a command");
 
-  a_two_open :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) count_q <= 2)
-  else $error("dsa poly: more than two commands open");
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> count_q < FIFO_LIMIT)
+  else $error("dsa poly: more than %0d commands open", FIFO_DEPTH);
 
   a_done_bound :
   assert property (@(posedge clk) disable iff (!$sampled(
@@ -282,6 +287,11 @@ module dpq_dsa_poly_chk
   a_abort_bound :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_age_q < int'(ABORT_BOUND))
   else $error("dsa poly: no done within %0d cycles of abort", ABORT_BOUND);
+
+  // the commands open at an abort are the oldest, and none of them writes again
+  a_aborted_quiet :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) aborted_q != '0 |-> wr_valid == '0)
+  else $error("dsa poly: write of a command that was aborted");
 
   // coverage
   cover_back_to_back :

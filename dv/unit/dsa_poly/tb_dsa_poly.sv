@@ -238,6 +238,9 @@ module tb_dsa_poly;
       $fatal(1, "cycle %0d: lane request while in reset", cycle);
     end
     if (wr_valid != '0 && cmd_if.abort) $fatal(1, "cycle %0d: write while abort is high", cycle);
+    if (wr_valid != '0 && aborted_until > popped + dropped) begin
+      $fatal(1, "cycle %0d: write of a command that was aborted", cycle);
+    end
   end
 
   // open commands, oldest first
@@ -254,6 +257,7 @@ module tb_dsa_poly;
   int unsigned stream_first_accept;
   int unsigned stream_commands;
   int unsigned last_done;
+  int unsigned aborted_until;
 
   always @(negedge clk) begin
     int unsigned head;
@@ -396,6 +400,7 @@ module tb_dsa_poly;
     cmd_if.abort = 1'b1;
     started = cycle;
     open = pushed - popped - dropped;
+    aborted_until = pushed;
     #1;
     if (cmd_if.ready) $fatal(1, "ready while abort is high");
     repeat (length) @(negedge clk);
@@ -447,6 +452,7 @@ module tb_dsa_poly;
     writes_taken = 0;
     stream_issue = 0;
     stream_commands = 0;
+    aborted_until = 0;
     cmd_if.valid = 1'b0;
     cmd_if.cmd = '0;
     cmd_if.abort = 1'b0;
@@ -485,7 +491,8 @@ module tb_dsa_poly;
           cmd_if.valid = 1'b0;
           repeat (arg2) @(negedge clk);
           dropped = pushed - popped;
-          rst_n   = 1'b1;
+          aborted_until = 0;
+          rst_n = 1'b1;
         end
         STEP_IDLE: repeat (arg1) @(negedge clk);
         STEP_STREAM: begin
