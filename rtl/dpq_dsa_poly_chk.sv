@@ -11,7 +11,10 @@ module dpq_dsa_poly_chk
     input logic rst_n,
     input logic cmd_valid,
     input logic cmd_ready,
-    input dsa_cmd_t cmd_cmd,
+    input logic [3:0] cmd_op,
+    input logic [DSA_SLOT_W-1:0] cmd_slot_a,
+    input logic [DSA_SLOT_W-1:0] cmd_slot_b,
+    input logic [DSA_SLOT_W-1:0] cmd_slot_c,
     input logic cmd_done,
     input logic cmd_flag,
     input logic cmd_abort,
@@ -47,23 +50,23 @@ module dpq_dsa_poly_chk
   logic [WRITE_LANES-1:0] write_reduced;
 
   assign accept = cmd_valid && cmd_ready;
-  assign accept_op = dsa_poly_op_e'(cmd_cmd.op);
+  assign accept_op = dsa_poly_op_e'(cmd_op);
 
   // slot rules
   always_comb begin
-    slots_in_range = cmd_cmd.slot_a < SLOT_LIMIT && cmd_cmd.slot_b < SLOT_LIMIT;
+    slots_in_range = cmd_slot_a < SLOT_LIMIT && cmd_slot_b < SLOT_LIMIT;
     slots_legal = 1'b0;
     case (accept_op)
-      DSA_POLY_NTT, DSA_POLY_INTT: slots_legal = cmd_cmd.slot_a != cmd_cmd.slot_b;
+      DSA_POLY_NTT, DSA_POLY_INTT: slots_legal = cmd_slot_a != cmd_slot_b;
       DSA_POLY_MUL, DSA_POLY_ADD, DSA_POLY_SUB: begin
-        slots_in_range = slots_in_range && cmd_cmd.slot_c < SLOT_LIMIT;
-        slots_legal = cmd_cmd.slot_a[1:0] != cmd_cmd.slot_b[1:0];
+        slots_in_range = slots_in_range && cmd_slot_c < SLOT_LIMIT;
+        slots_legal = cmd_slot_a[1:0] != cmd_slot_b[1:0];
       end
       DSA_POLY_MAC: begin
-        slots_in_range = slots_in_range && cmd_cmd.slot_c < SLOT_LIMIT;
-        slots_legal = cmd_cmd.slot_a[1:0] != cmd_cmd.slot_b[1:0] &&
-            cmd_cmd.slot_a[1:0] != cmd_cmd.slot_c[1:0] &&
-            cmd_cmd.slot_b[1:0] != cmd_cmd.slot_c[1:0];
+        slots_in_range = slots_in_range && cmd_slot_c < SLOT_LIMIT;
+        slots_legal = cmd_slot_a[1:0] != cmd_slot_b[1:0] &&
+            cmd_slot_a[1:0] != cmd_slot_c[1:0] &&
+            cmd_slot_b[1:0] != cmd_slot_c[1:0];
       end
       default: ;
     endcase
@@ -74,7 +77,7 @@ module dpq_dsa_poly_chk
       rst_n
   )) accept |-> accept_op inside {DSA_POLY_NTT, DSA_POLY_INTT, DSA_POLY_MUL, DSA_POLY_MAC,
                                   DSA_POLY_ADD, DSA_POLY_SUB})
-  else $error("dsa poly: unknown operation %0d", cmd_cmd.op);
+  else $error("dsa poly: unknown operation %0d", cmd_op);
 
   a_slots_in_range :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) accept |-> slots_in_range)
@@ -85,10 +88,10 @@ module dpq_dsa_poly_chk
   else
     $error(
         "dsa poly: slots %0d %0d %0d break the rule of operation %0d",
-        cmd_cmd.slot_a,
-        cmd_cmd.slot_b,
-        cmd_cmd.slot_c,
-        cmd_cmd.op
+        cmd_slot_a,
+        cmd_slot_b,
+        cmd_slot_c,
+        cmd_op
     );
 
   // lanes of one cycle name distinct bank pairs
@@ -318,7 +321,10 @@ bind dpq_dsa_poly dpq_dsa_poly_chk #(
     .rst_n(rst_n),
     .cmd_valid(cmd.valid),
     .cmd_ready(cmd.ready),
-    .cmd_cmd(cmd.cmd),
+    .cmd_op(cmd.cmd.op),
+    .cmd_slot_a(cmd.cmd.slot_a),
+    .cmd_slot_b(cmd.cmd.slot_b),
+    .cmd_slot_c(cmd.cmd.slot_c),
     .cmd_done(cmd.done),
     .cmd_flag(cmd.flag),
     .cmd_abort(cmd.abort),
