@@ -150,7 +150,7 @@ Units
   The ML-KEM engine's Keccak unit, used unchanged. SHAKE128 squeezes one block of 168 bytes about every 25 cycles, because the next permutation runs while a block drains.
 
 ``dpq_dsa_sampler``
-  Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``bytes`` (``dpq_stream_if.snk``), ``squeeze_stop`` (output), ``wr`` (``dpq_dsa_wr_if.client``). ``DSA_SMP_REJ_NTT`` runs RejNTTPoly on an unbounded SHAKE128 squeeze at a full beat a cycle and raises ``squeeze_stop`` at the 256th coefficient, which it holds until the cycle after it takes its next command. ``DSA_SMP_MASK`` unpacks 576 or 640 bytes for ExpandMask. ``DSA_SMP_BALL`` runs SampleInBall on exactly 272 bytes and sets ``flag`` when they hold fewer than tau positions. Each writes ``slot_c``.
+  Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``bytes`` (``dpq_stream_if.snk``), ``squeeze_stop`` (output), ``wr`` (``dpq_dsa_wr_if.client``). ``DSA_SMP_REJ_NTT`` runs RejNTTPoly on an unbounded SHAKE128 squeeze at a full beat a cycle. It raises ``squeeze_stop`` for exactly one cycle, the one after it forms its 64th quad (or after an abort), and holds ``bytes.ready`` low from then until it takes its next command. A stop held as a level would end the next matrix entry's squeeze early, so the pulse is asserted in the sampler's checker. ``DSA_SMP_MASK`` unpacks 576 or 640 bytes for ExpandMask. ``DSA_SMP_BALL`` runs SampleInBall on exactly 272 bytes and sets ``flag`` when they hold fewer than tau positions. Each writes ``slot_c``.
 
 ``dpq_dsa_poly``
   Ports: ``cmd`` (``dpq_dsa_cmd_if.unit``), ``rd_a``, ``rd_b``, ``rd_c`` (``dpq_dsa_rd_if.client``), ``wr_a``, ``wr_b`` (``dpq_dsa_wr_if.client``). Four butterflies modulo q.
