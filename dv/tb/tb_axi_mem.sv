@@ -2,6 +2,7 @@ module tb_axi_mem
   import tb_pkg::*;
 #(
     parameter int unsigned DATA_W = 128,
+    parameter int unsigned USER_W = 5,
     parameter logic [63:0] SEED = 64'h9e37_79b9_7f4a_7c15
 ) (
     input logic clk,
@@ -10,7 +11,7 @@ module tb_axi_mem
     input  logic [       3:0] awid,
     input  logic [      39:0] awaddr,
     input  logic [       7:0] awlen,
-    input  logic [       4:0] awuser,
+    input  logic [USER_W-1:0] awuser,
     input  logic              awvalid,
     output logic              awready,
     input  logic [DATA_W-1:0] wdata,
@@ -24,7 +25,7 @@ module tb_axi_mem
     input  logic [       3:0] arid,
     input  logic [      39:0] araddr,
     input  logic [       7:0] arlen,
-    input  logic [       4:0] aruser,
+    input  logic [USER_W-1:0] aruser,
     input  logic              arvalid,
     output logic              arready,
     output logic [       3:0] rid,
