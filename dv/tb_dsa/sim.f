@@ -1,0 +1,10 @@
+-f rtl/dpq_dsa_top.f
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeram7_64x256.sv
+dv/tb/tb_pkg.sv
+dv/tb_dsa/tb_dsa_pkg.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_drbg.sv
+dv/tb_dsa/tb_dsa_axi_chk.sv
+dv/tb_dsa/tb_dsa_lite.sv
+dv/tb_dsa/tb_dsa_top.sv
