@@ -58,7 +58,8 @@ def parse_test_line(listing, number, line):
     return name, params, plusargs
 
 
-def top_tests(listing=ROOT / "dv" / "tests" / "top_tests.txt", prefix="top"):
+def top_tests(listing=ROOT / "dv" / "tests" / "top_tests.txt", prefix="top", bench=ROOT / "dv" / "tb",
+              top="tb_top"):
     tests = []
     if not listing.exists():
         return tests
@@ -71,10 +72,15 @@ def top_tests(listing=ROOT / "dv" / "tests" / "top_tests.txt", prefix="top"):
         case = next((p[len("+test="):] for p in plusargs if p.startswith("+test=")), name)
         if not any(p.startswith("+test=") for p in plusargs):
             plusargs = [f"+test={case}"] + plusargs
-        tests.append({"name": f"{prefix}.{name}", "kind": "top", "dir": ROOT / "dv" / "tb",
-                      "filelist": ROOT / "dv" / "tb" / "sim.f", "top": "tb_top",
+        tests.append({"name": f"{prefix}.{name}", "kind": "top", "dir": bench,
+                      "filelist": bench / "sim.f", "top": top,
                       "case": case, "params": params, "args": plusargs})
     return tests
+
+
+def dsa_tests():
+    """The ML-DSA engine's top-level tests, each with its case generator in dv/tb_dsa."""
+    return top_tests(ROOT / "dv" / "tests" / "dsa_top_tests.txt", "dsa", ROOT / "dv" / "tb_dsa", "tb_dsa_top")
 
 
 def perf_tests():
@@ -95,7 +101,7 @@ def run_sim(test, seed):
             if result.returncode != 0:
                 return False, time.time() - started, log
         if test["kind"] == "top":
-            prep = ROOT / "dv" / "tb" / "cases.py"
+            prep = test["dir"] / "cases.py"
             result = subprocess.run([sys.executable, str(prep), test["case"], str(work)]
                                     + test["params"], cwd=ROOT, stdout=out,
                                     stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
@@ -145,7 +151,7 @@ def main():
         elif options.listing:
             tests = top_tests(options.listing.resolve())
         else:
-            tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests()
+            tests = [{"name": "model.pytest", "kind": "pytest"}] + unit_tests() + top_tests() + dsa_tests()
     except ValueError as error:
         print(f"test list: {error}")
         return 1
