@@ -14,7 +14,7 @@ Run as ``python3 dv/unit/dsa_codec/gen.py OUTDIR``. Writes
   and 63:0)
 
 The expected values come from the functions below, written from FIPS 204
-(Algorithms 16 to 19 and 21 for the packing, 36 to 39 for Decompose, HighBits,
+(Algorithms 16 to 20 for the packing, 36 to 39 for Decompose, HighBits,
 LowBits and MakeHint, and the norm checks of Algorithm 7).
 """
 
@@ -92,7 +92,7 @@ def bit_unpack(v, a, b):
     return [b - bits_to_integer(bits[i * c:(i + 1) * c]) for i in range(N)]
 
 
-# HintBitPack, Algorithm 21
+# HintBitPack, Algorithm 20
 def hint_bit_pack(h, omega, k):
     y = bytearray(omega + k)
     index = 0
