@@ -12,6 +12,7 @@ module tb_dsa_top
   localparam int unsigned BUFFER_BYTES = 1 << 17;
   localparam int unsigned DRBG_WORDS = 1024;
   localparam int unsigned LITE_LEAD = 4;
+  localparam int unsigned MAX_ERRORS = 50;
 
   // register offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -411,6 +412,7 @@ module tb_dsa_top
       fail($sformatf("watchdog: the test ran past cycle %0d", watchdog_limit));
       $fatal(1, "watchdog");
     end
+    if (errors >= MAX_ERRORS) $fatal(1, "stopped after %0d errors", errors);
   end
 
   // script interpreter
