@@ -1,4 +1,5 @@
 import hashlib
+import json
 import pathlib
 import random
 import re
@@ -6,7 +7,7 @@ import re
 import numpy as np
 import pytest
 
-from . import dsa_engine, mldsa
+from . import dsa_engine, dsa_search, mldsa
 
 Q = mldsa.Q
 N = mldsa.N
@@ -670,3 +671,71 @@ def test_engine_bus_errors(engine_setup):
     assert outcome.sigma is None and outcome.signature is not None and outcome.iterations >= 1
     outcome = dsa_engine.run_job(engine_job(), memory, faults=[dsa_engine.WriteFault(0x6000 + params.sig_bytes)])
     assert outcome.status == Status.OK
+
+
+# committed search cases
+
+CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "mldsa_cases.json"
+
+
+def committed_cases():
+    data = json.loads(CASES.read_text())
+    assert data["generated_by"].startswith("dv/model/dsa_search.py")
+    return data
+
+
+def test_search_cases_cover_each_parameter_set():
+    data = committed_cases()
+    assert "65" in data["parameter_sets"]
+    for size, found in data["parameter_sets"].items():
+        params = mldsa.PARAMETER_SETS[int(size)]
+        names = {case["name"] for case in found["cases"]}
+        assert {"first_iteration_accept", "most_iterations", "z_alone", "r0_alone"} <= names, size
+        for check in dsa_search.CHECKS:
+            name = f"{check}_alone"
+            assert (name in names) != (name in found["unreachable"]), (size, name)
+        if "ct0_alone" in found["unreachable"]:
+            assert params.tau * (1 << (mldsa.D - 1)) < params.gamma2
+        most = next(case for case in found["cases"] if case["name"] == "most_iterations")
+        assert most["iterations"] == max(case["iterations"] for case in found["cases"] if case["key"] == "keygen")
+        assert most["iterations"] > max(dsa_search.LOOP_LIMIT_BUILDS)
+        assert found["search"]["signatures_searched"] == found["search"]["keys"] * found["search"]["messages_per_key"]
+
+
+def test_search_cases_replay_in_the_model():
+    data = committed_cases()
+    for size, found in data["parameter_sets"].items():
+        params = mldsa.PARAMETER_SETS[int(size)]
+        for case in found["cases"]:
+            sk = dsa_search.case_secret_key(case)
+            assert hashlib.sha256(sk).hexdigest() == case["sk_sha256"], case["name"]
+            m_prime = mldsa.pure_message(bytes.fromhex(case["message"]), bytes.fromhex(case["ctx"]))
+            result = mldsa.sign_internal(params, sk, m_prime, bytes.fromhex(case["rnd"]),
+                                         ball_bytes=dsa_engine.BALL_BYTES)
+            assert result.iterations == case["iterations"], (size, case["name"])
+            assert [step.reasons for step in result.trace] == case["reasons"], (size, case["name"])
+            assert result.mu.hex() == case["mu"]
+            assert hashlib.sha256(result.sigma).hexdigest() == case["sigma_sha256"]
+            if case["name"].endswith("_alone"):
+                assert result.trace[0].reasons == [case["name"][: -len("_alone")]]
+            if case["key"] == "keygen":
+                pair = mldsa.keygen_internal(params, bytes.fromhex(case["xi"]))
+                assert mldsa.verify_internal(params, pair.pk, m_prime, result.sigma)
+
+
+def test_search_loop_limit_cases_in_the_engine_model():
+    data = committed_cases()
+    found = data["parameter_sets"]["65"]
+    cases = {case["name"]: case for case in found["cases"]}
+    assert {entry["min_loop_limit"] for entry in found["loop_limit_cases"]} == set(dsa_search.LOOP_LIMIT_BUILDS)
+    for entry in found["loop_limit_cases"]:
+        case = cases[entry["case"]]
+        memory = dsa_engine.Memory()
+        memory.write(0x10000, dsa_search.case_secret_key(case))
+        memory.write(0x20000, bytes.fromhex(case["message"]))
+        job = dsa_engine.Job(pset=case["pset"], mode=Mode.PURE, sk_addr=0x10000, msg_addr=0x20000,
+                             msg_len=len(case["message"]) // 2, sig_addr=0x30000, loop_limit=entry["loop_limit"])
+        outcome = dsa_engine.run_job(job, memory)
+        assert outcome.status.name == entry["status"]
+        assert outcome.iterations == entry["iterations_register"]
+        assert [step.reasons for step in outcome.trace] == case["reasons"][: outcome.iterations]
