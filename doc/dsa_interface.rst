@@ -169,6 +169,15 @@ A buffer that ends exactly at 2^40 (address + size = 2^40) is accepted. A buffer
 
 ``SK_INVALID`` is decided after every coefficient of s1 and s2 has been checked, before the first iteration, and the time of the check does not depend on where an out-of-range coefficient is.
 
+The order in which the engine reads sk, ctx and the message (or mu) is free, and so is the overlap of these reads with the setup's computation. Some outcomes therefore depend on timing, and each of the following is allowed:
+
+- A job with an out-of-range s1 or s2 coefficient that also gets an error response on a read ends with ``SK_INVALID`` or ``BUS_ERROR``.
+- A job that ends with ``SK_INVALID`` may or may not have read ctx and the message.
+- A hedged job that ends before its first iteration (``SK_INVALID``, ``BUS_ERROR`` or ``ABORTED``) may have taken from zero to four DRBG words.
+- With error responses on more than one read, ``DETAIL`` is that of the first error response the engine receives.
+
+A job that gets a read error ends before its first iteration, because every input byte is needed before rho'' and the first iteration, so its ``ITERATIONS`` is zero.
+
 AXI4 manager
 ------------
 
