@@ -196,6 +196,14 @@ class Bench:
         number = self.jobs
         if drbg is None:
             drbg = [self.rng.getrandbits(64) for _ in range(dsa_engine.DRBG_WORDS)] if job.hedged else []
+        configured = dsa_engine.config_error(job) == Cfg.OK
+        if configured:
+            used = dsa_engine.buffers(job)
+            sigma = next(buffer for buffer in used if buffer.output)
+            for buffer in used:
+                if not buffer.output and buffer.size and buffer.address < sigma.end and sigma.address < buffer.end:
+                    raise ValueError(f"job {number}: {buffer.name} overlaps sigma")
+            self.fill(sigma.address, sigma.size)
         outcome = dsa_engine.run_job(job, self.memory, drbg, faults, self.width)
         if outcome.drbg_words == (0, 0):
             drbg = []
@@ -207,15 +215,12 @@ class Bench:
 
         # buffers the checker allows, then memory and faults
         self.s.cmd("buffers_clear")
-        configured = outcome.status != Status.CONFIG_ERROR
         if configured:
             for span in outcome.reads:
                 if span.size:
                     self.s.cmd("buffer", span.name, "r", f"{span.address:x}", f"{span.size:x}",
                                int(span.required))
-            sigma = next(b for b in dsa_engine.buffers(job) if b.output)
             self.s.cmd("buffer", "sigma", "w", f"{sigma.address:x}", f"{sigma.size:x}", 1)
-            self.fill(sigma.address, sigma.size)
         self.s.cmd("stream", f"{job.stream_id:x}")
         self.s.cmd("drbg_clear")
         if drbg:
@@ -260,7 +265,6 @@ class Bench:
         if status == Status.SK_INVALID or (status == Status.BUS_ERROR and writes == "none") or \
                 status == Status.LOOP_LIMIT or status == Status.CONFIG_ERROR:
             if configured:
-                sigma = next(b for b in dsa_engine.buffers(job) if b.output)
                 self.s.cmd("check_fill", f"{sigma.address:x}", f"{sigma.size:x}", f"{FILL:x}")
         return outcome
 
@@ -481,8 +485,9 @@ def top_of_memory(b):
     b.run(job, pair=pair, m_prime=m_prime)
     job, m_prime = b.pure_job(size, pair, message, ctx, msg_addr=TOP - len(message))
     b.run(job, pair=pair, m_prime=m_prime)
-    job, m_prime = b.pure_job(size, pair, message, ctx, ctx_addr=TOP - len(ctx),
-                              sig_addr=TOP - (params.sig_bytes + 15) // 16 * 16)
+    job, m_prime = b.pure_job(size, pair, message, ctx, ctx_addr=TOP - len(ctx))
+    b.run(job, pair=pair, m_prime=m_prime)
+    job, m_prime = b.pure_job(size, pair, message, ctx, sig_addr=TOP - (params.sig_bytes + 15) // 16 * 16)
     b.run(job, pair=pair, m_prime=m_prime)
     mu_job = b.mu_job(size, pair, m_prime, mu_addr=TOP - mldsa.MU_BYTES)
     b.run(mu_job, pair=pair, m_prime=m_prime)
@@ -643,8 +648,8 @@ def reg_access(b):
 
 @test
 def irq_meet(b):
-    """IRQ_STATUS.DONE cleared one cycle before, in and after the cycle a status sets it, and ABORT
-    likewise, on a job that ends with CONFIG_ERROR."""
+    """IRQ_STATUS.DONE cleared one cycle before, in and after the cycle a status sets it, on a job
+    that ends with CONFIG_ERROR, and irq following IRQ_STATUS and IRQ_ENABLE."""
     b.init()
     pair = key_pair(44, seed_bytes("irq"))
     job, _ = b.pure_job(44, pair, b.bytes(10))
@@ -654,16 +659,37 @@ def irq_meet(b):
     b.s.cmd("ct_equal", "config", "config_again")
     for offset in (-1, 0, 1):
         b.s.cmd("w1c_meet", "config", offset)
+    # the level follows IRQ_STATUS and IRQ_ENABLE from the cycle after each write
+    b.run(job)
+    b.s.rd(Reg.IRQ_STATUS, 1)
+    b.s.cmd("irq_follow", f"{Reg.IRQ_ENABLE:03x}", 0, 1, 0)
+    b.s.rd(Reg.IRQ_STATUS, 1)
+    b.s.cmd("irq_follow", f"{Reg.IRQ_ENABLE:03x}", 1, 0, 1)
+    b.s.cmd("irq_follow", f"{Reg.IRQ_STATUS:03x}", 1, 1, 0)
+    b.s.rd(Reg.IRQ_STATUS, 0)
+    b.sign_pure(44, "irq", b.bytes(10))
+
+
+@test
+def abort_config(b):
+    """ABORT during a job that ends with CONFIG_ERROR: early, one cycle before its status, in the
+    status cycle and after it."""
+    b.init()
+    pair = key_pair(44, seed_bytes("abort config"))
+    job, _ = b.pure_job(44, pair, b.bytes(10))
+    job.pset = 3
+    b.run(job, label="config")
+
+    def during(bench, job, outcome):
+        bench.s.cmd("wait_event", "cycle", 10, 100)
+        bench.s.rd(Reg.STATUS, dsa_engine.STATUS_BUSY | dsa_engine.STATUS_INIT_DONE, 0xB)
+        bench.s.cmd("abort")
+        return Status.ABORTED, 0, (0, 0), "none", "none"
+
+    b.run(job, during=during)
     for offset in (-1, 0, 1):
         b.s.cmd("abort_meet", "config", offset)
-    # the level follows IRQ_ENABLE
-    b.s.rd(Reg.IRQ_STATUS, 1)
-    b.s.wr(Reg.IRQ_ENABLE, 0)
-    b.s.rd(Reg.IRQ_STATUS, 1)
-    b.s.wr(Reg.IRQ_STATUS, 1)
-    b.s.rd(Reg.IRQ_STATUS, 0)
-    b.s.wr(Reg.IRQ_ENABLE, 1)
-    b.sign_pure(44, "irq", b.bytes(10))
+    b.sign_pure(44, "abort config", b.bytes(10))
 
 
 @test
@@ -867,6 +893,22 @@ def abort_loop(b):
 def abort_sigma(b):
     b.init()
     abort_and_again(b, 87, "first_iteration_accept", "sigma")
+
+
+@test
+def abort_scrub(b):
+    """An abort after the last sigma write response, while the engine clears its state."""
+    b.init()
+    pair = key_pair(65, seed_bytes("abort scrub"))
+    job, m_prime = b.pure_job(65, pair, b.bytes(20))
+
+    def during(bench, job, outcome):
+        bench.s.cmd("wait_event", "sigma", 1, 10 ** 6)
+        bench.s.cmd("abort")
+        return Status.ABORTED, 0, (outcome.iterations,) * 2, "exact", "exact"
+
+    b.run(job, during=during)
+    b.run(job, pair=pair, m_prime=m_prime)
 
 
 @test

@@ -832,6 +832,14 @@ module tb_dsa_top
       fail($sformatf("setup takes %0d cycles, over the budget of %0d", setup, dec(words[2])));
   endtask
 
+  // one once every byte of sigma has been written and every write response has returned
+  function automatic int unsigned sigma_written();
+    foreach (buffers[i])
+    if (buffers[i].write && byte_writes.size() == buffers[i].len && job.aws > 0 && job.bs == job.aws)
+      return 1;
+    return 0;
+  endfunction
+
   // wait_event EVENT COUNT TIMEOUT: until the running job has made COUNT read or write addresses,
   // responses or DRBG words, or COUNT cycles have passed since its START
   task automatic wait_event(const ref string words[$]);
@@ -848,6 +856,7 @@ module tb_dsa_top
         "r": seen = job.r_beats;
         "drbg": seen = job.drbg_words;
         "cycle": seen = cycle - job.start_cycle;
+        "sigma": seen = sigma_written();
         default: begin
           fail({"wait_event: unknown event ", words[1]});
           return;
@@ -1374,6 +1383,51 @@ module tb_dsa_top
       end
       "w1c_meet": begin
         w1c_meet(words);
+      end
+      "irq_follow": begin
+        // irq_follow OFFSET VALUE BEFORE AFTER: irq in the cycle a write is carried out and in
+        // the next
+        reg_req_t req;
+        logic level_before;
+        logic level_after;
+        longint unsigned due = cycle + LITE_LEAD;
+        expect_words(words, 5);
+        req = '{reg_next_id++, 1'b1, 12'(hex(words[1])), 32'(hex(words[2])), 4'hF, due};
+        reg_writes.push_back(req);
+        forever begin
+          @(posedge clk);
+          if (cycle == due) level_before = irq;
+          if (cycle == due + 1) begin
+            level_after = irq;
+            break;
+          end
+        end
+        while (!reg_results.exists(req.id)) @(posedge clk);
+        checks++;
+        if (reg_results[req.id].landed != due)
+          fail($sformatf(
+               "line %0d: write landed in cycle %0d, offered for %0d",
+               line_number,
+               reg_results[req.id].landed,
+               due
+               ));
+        else if (level_before != dec(words[3]) || level_after != dec(words[4]))
+          fail($sformatf(
+               "line %0d: irq %0d in the cycle of the write to %03h and %0d in the next, expected %0d and %0d",
+               line_number,
+               level_before,
+               hex(
+                   words[1]
+               ),
+               level_after,
+               dec(
+                   words[3]
+               ),
+               dec(
+                   words[4]
+               )
+               ));
+        reg_results.delete(req.id);
       end
       "abort_meet": begin
         abort_meet(words);
