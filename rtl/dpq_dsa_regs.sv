@@ -77,7 +77,7 @@ module dpq_dsa_regs
   logic                             irq_done_q;
   logic                             irq_enable_q;
   logic                             start_q;
-  logic                             abort_q;
+  logic                             abort_pending_q;
   dsa_cfg_e                         cfg_error_q;
 
   // write channel buffers
@@ -98,6 +98,7 @@ module dpq_dsa_regs
 
   logic                             write_go;
   logic                             read_go;
+  logic        [        DATA_W-1:0] wdata;
   dsa_job_t                         job_view;
 
   assign s_axil_awready = rst_n && !aw_full_q;
@@ -113,8 +114,24 @@ module dpq_dsa_regs
   logic unused_axil;
   assign unused_axil = ^{s_axil_awaddr[1:0], s_axil_awprot, s_axil_araddr[1:0], s_axil_arprot};
 
-  assign write_go = aw_full_q && w_full_q && (!b_valid_q || s_axil_bready);
-  assign read_go = ar_full_q && (!r_valid_q || s_axil_rready);
+  // an access is carried out in the cycle its last half is taken, from the buffer or the bus,
+  // unless its response is still held; a half that cannot go on waits in its buffer
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  word_t aw_word;
+  word_t ar_word;
+  logic [3:0] wstrb;
+
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign aw_word = aw_full_q ? aw_word_q : s_axil_awaddr[DSA_AXIL_ADDR_W-1:2];
+  assign ar_word = ar_full_q ? ar_word_q : s_axil_araddr[DSA_AXIL_ADDR_W-1:2];
+  assign wdata = w_full_q ? w_data_q : s_axil_wdata;
+  assign wstrb = w_full_q ? w_strb_q : s_axil_wstrb;
+  assign write_go = (aw_full_q || aw_fire) && (w_full_q || w_fire) && (!b_valid_q || s_axil_bready);
+  assign read_go = (ar_full_q || ar_fire) && (!r_valid_q || s_axil_rready);
 
   // write decode
   typedef enum logic [4:0] {
@@ -138,16 +155,13 @@ module dpq_dsa_regs
     WR_IRQ_ENABLE
   } write_e;
 
-  write_e              write_kind;
-  logic                job_write;
-  logic                write_ok;
-  logic   [DATA_W-1:0] wdata;
-
-  assign wdata = w_data_q;
+  write_e write_kind;
+  logic   job_write;
+  logic   write_ok;
 
   always_comb begin
     write_kind = WR_NONE;
-    case (aw_word_q)
+    case (aw_word)
       word_of(DSA_REG_CTRL): write_kind = WR_CTRL;
       word_of(DSA_REG_STATUS): write_kind = WR_STATUS;
       word_of(DSA_REG_JOB): write_kind = WR_JOB;
@@ -170,12 +184,12 @@ module dpq_dsa_regs
   end
 
   // job registers sit in one block of the map, JOB to LOOP_LIMIT
-  assign job_write = aw_word_q >= word_of(DSA_REG_JOB) && aw_word_q <= word_of(DSA_REG_LOOP_LIMIT);
+  assign job_write = aw_word >= word_of(DSA_REG_JOB) && aw_word <= word_of(DSA_REG_LOOP_LIMIT);
 
   // refused: partial strobes, unmapped or read-only words, job registers while busy, bad limits
   logic loop_limit_bad;
   assign loop_limit_bad = write_kind == WR_LOOP_LIMIT && (wdata < LOOP_FLOOR || wdata > LOOP_CAP);
-  assign write_ok = w_strb_q == FULL_STROBE && write_kind != WR_NONE && !(job_write && busy_q)
+  assign write_ok = wstrb == FULL_STROBE && write_kind != WR_NONE && !(job_write && busy_q)
       && !loop_limit_bad;
 
   logic write_apply;
@@ -192,18 +206,18 @@ module dpq_dsa_regs
       b_valid_q <= 1'b0;
       b_resp_q  <= DSA_AXI_RESP_OKAY;
     end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
+      if (write_go) begin
+        aw_full_q <= 1'b0;
+      end else if (aw_fire) begin
         aw_full_q <= 1'b1;
         aw_word_q <= s_axil_awaddr[DSA_AXIL_ADDR_W-1:2];
-      end else if (write_go) begin
-        aw_full_q <= 1'b0;
       end
-      if (s_axil_wvalid && s_axil_wready) begin
+      if (write_go) begin
+        w_full_q <= 1'b0;
+      end else if (w_fire) begin
         w_full_q <= 1'b1;
         w_data_q <= s_axil_wdata;
         w_strb_q <= s_axil_wstrb;
-      end else if (write_go) begin
-        w_full_q <= 1'b0;
       end
       if (write_go) begin
         b_valid_q <= 1'b1;
@@ -321,11 +335,11 @@ module dpq_dsa_regs
       cycles_q <= '0;
       count_q <= '0;
       start_q <= 1'b0;
-      abort_q <= 1'b0;
+      abort_pending_q <= 1'b0;
       cfg_error_q <= DSA_CFG_OK;
     end else begin
       start_q <= start_accept;
-      abort_q <= abort_accept;
+      abort_pending_q <= abort_accept && start_q;
       if (start_accept) begin
         busy_q <= 1'b1;
         ended_q <= 1'b0;
@@ -369,7 +383,7 @@ module dpq_dsa_regs
   always_comb begin
     read_value = '0;
     read_ok = 1'b1;
-    case (ar_word_q)
+    case (ar_word)
       word_of(DSA_REG_ID): read_value = DSA_ID_VALUE;
       word_of(DSA_REG_CTRL): read_value = '0;
       word_of(
@@ -423,11 +437,11 @@ module dpq_dsa_regs
       r_resp_q  <= DSA_AXI_RESP_OKAY;
       r_data_q  <= '0;
     end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
+      if (read_go) begin
+        ar_full_q <= 1'b0;
+      end else if (ar_fire) begin
         ar_full_q <= 1'b1;
         ar_word_q <= s_axil_araddr[DSA_AXIL_ADDR_W-1:2];
-      end else if (read_go) begin
-        ar_full_q <= 1'b0;
       end
       if (read_go) begin
         r_valid_q <= 1'b1;
@@ -441,7 +455,9 @@ module dpq_dsa_regs
 
   // sequencer side
   assign job.start = start_q;
-  assign job.abort = abort_q;
+  // the abort reaches the sequencer in the cycle it is carried out, so that one carried out just
+  // before the status still counts; in the start pulse's cycle it waits one cycle for the job to run
+  assign job.abort = (abort_accept && !start_q) || abort_pending_q;
   always_comb begin
     job_view = '0;
     job_view.pset = pset_q;

@@ -133,8 +133,6 @@ module dpq_dsa_regs_chk
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start |=> !start);
   a_abort_while_busy :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) abort |-> busy && !start);
-  a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) abort |=> !abort);
   a_cfg_code :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n

@@ -100,6 +100,7 @@ module tb_dsa_regs
   // start and abort pulses as the sequencer sees them
   int starts = 0;
   int aborts = 0;
+  int abort_cycle = 0;
   int start_cycle = 0;
   dsa_job_t started;
   always @(posedge clk) begin
@@ -108,7 +109,18 @@ module tb_dsa_regs
       start_cycle <= cycle;
       started <= job.job;
     end
-    if (rst_n && job.abort) aborts <= aborts + 1;
+    if (rst_n && job.abort) begin
+      aborts <= aborts + 1;
+      abort_cycle <= cycle;
+    end
+  end
+
+  // cycle of the last write whose address and data have both been taken
+  int aw_taken_cycle = 0;
+  int w_taken_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) aw_taken_cycle <= cycle;
+    if (rst_n && wvalid && wready) w_taken_cycle <= cycle;
   end
 
   // done pulses as the register file sees them
@@ -433,9 +445,12 @@ module tb_dsa_regs
     started_now = starts != previous;
   endtask
 
+  int start_write_cycle = 0;
+
   task automatic start_job(input string what);
     bit started_now;
     write_ctrl(32'h1, started_now);
+    start_write_cycle = (aw_taken_cycle > w_taken_cycle) ? aw_taken_cycle : w_taken_cycle;
     checks++;
     if (!started_now) fail($sformatf("%s: START gave no start pulse", what));
   endtask
@@ -637,8 +652,8 @@ module tb_dsa_regs
     finish_job(status, detail, iterations);
     expect_read(DSA_REG_STATUS, OKAY, status_word(0, 1, 0, 1, status, detail), {what, " status"});
     expect_read(DSA_REG_ITERATIONS, OKAY, 32'(iterations), {what, " iterations"});
-    // the start pulse comes in the cycle after the START write is taken
-    expect_read(DSA_REG_CYCLES, OKAY, 32'(done_cycle - start_cycle + 1), {what, " cycles"});
+    // from the cycle the START write's address and data are both taken to the done pulse
+    expect_read(DSA_REG_CYCLES, OKAY, 32'(done_cycle - start_write_cycle), {what, " cycles"});
     checks++;
     if (done_cycle - start_cycle < length) fail({what, ": done came early"});
     expect_read(DSA_REG_IRQ_STATUS, OKAY, 32'h1, {what, " irq status"});
@@ -876,6 +891,92 @@ module tb_dsa_regs
     report("start_abort", errors_at_start);
   endtask
 
+  // an ABORT reaches the sequencer in the cycle it is carried out, one cycle later in the cycle
+  // of the start pulse, and not at all in the cycle of the done pulse
+  task automatic test_abort_timing();
+    int errors_at_start = errors;
+    int previous;
+    int write_cycle;
+    logic [1:0] resp;
+    program_job(default_setup());
+    previous = aborts;
+    @(negedge clk);
+    awaddr  = DSA_REG_CTRL;
+    wdata   = 32'h1;
+    wstrb   = 4'hF;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    wdata  = 32'h2;
+    bready = 1'b1;
+    @(posedge clk);
+    checks++;
+    if (!job.start || !awready || !wready) fail("ABORT not carried out in the start pulse's cycle");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    checks++;
+    if (aborts != previous + 1 || abort_cycle != start_cycle + 1)
+      fail($sformatf(
+           "ABORT in the start pulse's cycle: %0d pulses, in cycle %0d of start %0d",
+           aborts - previous,
+           abort_cycle,
+           start_cycle
+           ));
+    finish_job(DSA_ST_ABORTED, 0, 0);
+    // one cycle before the done pulse
+    start_job("abort before done");
+    previous = aborts;
+    @(negedge clk);
+    awaddr  = DSA_REG_CTRL;
+    wdata   = 32'h2;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    @(posedge clk);
+    write_cycle = cycle;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    seq_status = DSA_ST_ABORTED;
+    seq_detail = 4'h0;
+    seq_done = 1'b1;
+    last_code = DSA_ST_ABORTED;
+    last_detail = 4'h0;
+    @(negedge clk);
+    seq_done = 1'b0;
+    take_b(0, resp);
+    checks++;
+    if (aborts != previous + 1 || abort_cycle != write_cycle)
+      fail("ABORT one cycle before the done pulse did not reach the sequencer in its cycle");
+    // in the cycle of the done pulse
+    start_job("abort at done");
+    previous = aborts;
+    @(negedge clk);
+    awaddr = DSA_REG_CTRL;
+    wdata = 32'h2;
+    awvalid = 1'b1;
+    wvalid = 1'b1;
+    seq_status = DSA_ST_OK;
+    seq_detail = 4'h0;
+    seq_done = 1'b1;
+    last_code = DSA_ST_OK;
+    last_detail = 4'h0;
+    @(negedge clk);
+    awvalid  = 1'b0;
+    wvalid   = 1'b0;
+    seq_done = 1'b0;
+    take_b(0, resp);
+    checks++;
+    if (aborts != previous || resp !== OKAY) fail("ABORT in the done pulse's cycle was passed on");
+    expect_read(DSA_REG_STATUS, OKAY, status_word(0, 1, 0, 1, DSA_ST_OK, 0), "status stands");
+    expect_write(DSA_REG_IRQ_STATUS, 32'h1, OKAY, "IRQ_STATUS clear");
+    report("abort_timing", errors_at_start);
+  endtask
+
   // a W1C write of IRQ_STATUS taken in the cycle the done pulse sets it
   task automatic test_w1c_meets_set();
     int errors_at_start = errors;
@@ -884,24 +985,21 @@ module tb_dsa_regs
     program_job(default_setup());
     start_job("w1c job");
     @(negedge clk);
-    awaddr  = DSA_REG_IRQ_STATUS;
+    awaddr = DSA_REG_IRQ_STATUS;
     awvalid = 1'b1;
-    wdata   = 32'h1;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    @(posedge clk);
-    // both taken at this edge, the write is performed in the next cycle
-    @(negedge clk);
-    awvalid = 1'b0;
-    wvalid = 1'b0;
+    wdata = 32'h1;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
     seq_status = DSA_ST_OK;
     seq_detail = 4'h0;
     seq_done = 1'b1;
     last_code = DSA_ST_OK;
     last_detail = 4'h0;
     @(posedge clk);
-    met = dut.write_apply;
+    met = awready && wready && dut.write_apply;
     @(negedge clk);
+    awvalid  = 1'b0;
+    wvalid   = 1'b0;
     seq_done = 1'b0;
     take_b(0, resp);
     checks++;
@@ -929,12 +1027,11 @@ module tb_dsa_regs
     araddr  = DSA_REG_MSG_LEN;
     arvalid = 1'b1;
     @(posedge clk);
+    both = awready && wready && arready && dut.write_go && dut.read_go;
     @(negedge clk);
     awvalid = 1'b0;
     wvalid  = 1'b0;
     arvalid = 1'b0;
-    @(posedge clk);
-    both = dut.write_go && dut.read_go;
     fork
       take_b(0, write_resp);
       take_r(0, read_resp, data);
@@ -1088,6 +1185,7 @@ module tb_dsa_regs
     test_busy();
     test_start_before_init();
     test_start_abort();
+    test_abort_timing();
     test_w1c_meets_set();
     test_same_cycle();
     test_cycles();
