@@ -544,6 +544,11 @@ module tb_dsa_dma_bench
     foreach (lengths[l]) begin
       send_segment(TOP - lengths[l], lengths[l], l % 2 == 1, 16'hBEEF, 1);
     end
+    // a segment ending at 2^40 followed by more of its stream
+    foreach (lengths[l]) begin
+      send_segment(TOP - lengths[l], lengths[l], 1, 16'h1500, 0);
+      send_segment(64'h3A_0000_E000 + 64'(l), 45, 0, 0, 1);
+    end
     wait_drained(name);
     report(errors_at_start);
   endtask
@@ -711,8 +716,10 @@ module tb_dsa_dma_bench
                     "read_error_third_segment");
     read_error_case(beats_first + 100, DSA_AXI_RESP_SLVERR, 1, "read_error_during_write");
     for (int i = 0; i < 4; i++) begin
-      read_error_case($urandom_range(0, 250), coin(50) ? DSA_AXI_RESP_SLVERR : DSA_AXI_RESP_DECERR,
-                      coin(50), $sformatf("read_error_random_%0d", i));
+      // the three segments hold more beats than this at either width
+      read_error_case($urandom_range(0, 3500 / BEAT_BYTES), coin(50
+                      ) ? DSA_AXI_RESP_SLVERR : DSA_AXI_RESP_DECERR, coin(50), $sformatf(
+                      "read_error_random_%0d", i));
     end
   endtask
 
