@@ -39,6 +39,7 @@ module tb_axil_drv
   longint unsigned write_start;
   longint unsigned read_start;
   logic [63:0] state = SEED;
+  bit ready_draw;
 
   initial begin
     awvalid = 1'b0;
@@ -88,6 +89,23 @@ module tb_axil_drv
            data,
            req.expect_data,
            req.mask
+           ));
+  endfunction
+
+  // a timed access waits at the front of its queue until the cycle before it must land
+  function automatic bit offer_now(lite_t req);
+    return req.at_cycle == 0 || cycle + 1 >= req.at_cycle;
+  endfunction
+
+  function automatic void check_late(lite_t req);
+    if (req.at_cycle != 0 && cycle + 1 != req.at_cycle)
+      fail($sformatf(
+           "%s %s %05h: offered in cycle %0d, too late to land in cycle %0d",
+           req.label,
+           req.write ? "write" : "read",
+           req.addr,
+           cycle,
+           req.at_cycle
            ));
   endfunction
 
@@ -141,8 +159,9 @@ module tb_axil_drv
         write_busy = 1'b0;
       end
     end
-    if (!write_busy && rst_n_next && lite_writes.size() > 0) begin
+    if (!write_busy && rst_n_next && lite_writes.size() > 0 && offer_now(lite_writes[0])) begin
       write_req = lite_writes.pop_front();
+      check_late(write_req);
       write_busy = 1'b1;
       aw_done = 1'b0;
       w_done = 1'b0;
@@ -154,7 +173,9 @@ module tb_axil_drv
       wstrb   <= write_req.strb;
       wvalid  <= 1'b1;
     end
-    bready <= rst_n_next && chance(state, READY_PERCENT);
+    // a timed access keeps its response channel ready, so that the next one is not held up
+    ready_draw = chance(state, READY_PERCENT);
+    bready <= rst_n_next && (ready_draw || (write_busy && write_req.at_cycle != 0));
 
     // read address and data
     if (read_busy) begin
@@ -177,15 +198,17 @@ module tb_axil_drv
         read_busy = 1'b0;
       end
     end
-    if (!read_busy && rst_n_next && lite_reads.size() > 0) begin
-      read_req   = lite_reads.pop_front();
+    if (!read_busy && rst_n_next && lite_reads.size() > 0 && offer_now(lite_reads[0])) begin
+      read_req = lite_reads.pop_front();
+      check_late(read_req);
       read_busy  = 1'b1;
       read_start = cycle;
       araddr  <= read_req.addr;
       arprot  <= read_req.prot;
       arvalid <= 1'b1;
     end
-    rready <= rst_n_next && chance(state, READY_PERCENT);
+    ready_draw = chance(state, READY_PERCENT);
+    rready <= rst_n_next && (ready_draw || (read_busy && read_req.at_cycle != 0));
 
     if (!rst_n_next) begin
       awvalid <= 1'b0;

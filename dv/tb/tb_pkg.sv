@@ -135,6 +135,8 @@ package tb_pkg;
     bit          check_data;
     bit          first_cycle;
     string       label;
+    // cycle in which the handshakes must land, zero for as soon as possible
+    bit [63:0]   at_cycle;
   } lite_t;
 
   typedef struct {
