@@ -2631,5 +2631,267 @@ TESTS.update({
 })
 
 
+# accesses that land in a chosen cycle, and buffers across the top of the address space
+
+AT_TARGET = 8
+TARGET_LEAD = 8
+ADDRESS_TOP = 1 << engine.ADDR_BITS
+
+
+def same_cycle(s, page, index, name, before, value, after=None, mask=0xFFFFFFFF, arg=0, prot="user"):
+    """A read and a write of one register taken in the same cycle. The read returns the value
+    from before the write, and a later read returns `after` (the written value unless given)."""
+    s.cmd("sync", 2000)
+    s.cmd("target", TARGET_LEAD)
+    s.rd(page, index, name, before, mask=mask, arg=arg, prot=prot, flags=POST | AT_TARGET)
+    s.wr(page, index, name, value, arg=arg, prot=prot, flags=POST | AT_TARGET)
+    s.cmd("sync", 2000)
+    s.rd(page, index, name, value if after is None else after, mask=mask, arg=arg, prot=prot)
+
+
+def test_reg_same_cycle(s, test):
+    """A read and a write of one register taken in the same cycle, on RW registers of a queue page
+    and of the privileged page, and on Q_IRQ_STATUS, whose write clears the bit that the read
+    returns."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue = 7 if NUM_QUEUES > 7 else 2
+    ring = ring_for(queue, 3)
+
+    s.note("Q_IRQ_ENABLE")
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    same_cycle(s, "q", queue, "Q_IRQ_ENABLE", 1, 2)
+    same_cycle(s, "q", queue, "Q_IRQ_ENABLE", 2, 3)
+
+    s.note("Q_DOORBELL of a queue that is not enabled, then its refused descriptors run")
+    setup_queue(s, queue, ring, enable=False)
+    jobs = post_refused(s, memory, queue, ring, range(3), 0x5C00)
+    record_lines(s, jobs, memory, keystore, {queue: ring})
+    same_cycle(s, "q", queue, "Q_DOORBELL", 0, 3, mask=0x1FFF)
+    s.wr("q", queue, "Q_CTRL", 1)
+    s.cmd("wait_records", queue, 3, 100000)
+    s.rd("q", queue, "Q_HEAD", 3)
+    s.rd("q", queue, "Q_CPL_INDEX", 3)
+
+    s.note("Q_IRQ_STATUS read while its DONE bit is cleared")
+    s.poll("q", queue, "Q_IRQ_STATUS", 1, 0x3, 1000)
+    same_cycle(s, "q", queue, "Q_IRQ_STATUS", 1, 1, after=0, mask=0x3)
+    s.cmd("wait", 8)
+    s.cmd("irq", f"{1 << queue:x}", 0)
+
+    s.note("P_QUANTUM and P_WEIGHT")
+    same_cycle(s, "p", 0, "P_QUANTUM", 512, 1000, prot="priv")
+    same_cycle(s, "p", 0, "P_QUANTUM", 1000, 512, prot="priv")
+    same_cycle(s, "p", 0, "P_WEIGHT", 1, 6, arg=queue, prot="priv")
+    same_cycle(s, "p", 0, "P_WEIGHT", 6, 1, arg=queue, prot="priv")
+
+
+def test_irq_w1c_meet(s, test):
+    """A clear of Q_IRQ_STATUS.DONE timed to the cycle in which a record's OKAY sets the bit.
+
+    The testbench measures, from the ports, the delay from a record's write address to its
+    response, from the response to the rise of irq, and from a clear to the fall of irq. A clear
+    aimed OFFSET cycles after the set then reaches irq OFFSET cycles after the set does, because
+    the line follows the bit through the same path either way. Clears one cycle before and after
+    the set show the aim on the line (a one-cycle dip or pulse), so at offset zero the two meet,
+    and there the bit must stay set and irq high. The last record is that of an Encaps."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue = 9 if NUM_QUEUES > 9 else 3
+    ring = ring_for(queue, 4)
+    setup_queue(s, queue, ring)
+    s.wr("q", queue, "Q_IRQ_ENABLE", 1)
+    refused = post_refused(s, memory, queue, ring, range(6), 0x3E00)
+    words = drbg_for(test, 4)
+    s.cmd("drbg_load", len(words), s.word_file("drbg", words))
+    job = encaps_job(s, memory, queue, 6, 0, 512, keygen_pair(512, "fixed")[0], ring, 0x3E06)
+    record_lines(s, refused + [job], memory, keystore, {queue: ring})
+
+    s.note("record response and irq rise")
+    s.wr("q", queue, "Q_DOORBELL", 1)
+    s.cmd("record_calibrate", queue, 20000)
+    s.rd("q", queue, "Q_IRQ_STATUS", 1, mask=0x3)
+
+    s.note("clear and irq fall")
+    s.cmd("sync", 1000)
+    s.cmd("target", TARGET_LEAD)
+    s.wr("q", queue, "Q_IRQ_STATUS", 1, flags=POST | AT_TARGET)
+    s.cmd("clear_calibrate", queue, 64)
+    s.rd("q", queue, "Q_IRQ_STATUS", 0, mask=0x3)
+
+    # record index, clear offset from the set, irq levels from a cycle relative to the set, and
+    # DONE afterwards
+    trials = [
+        (1, 1, -2, "00100000", 0, "one cycle after the set, bit clear before"),
+        (2, 0, -2, "0011111111", 1, "in the cycle of the set, bit clear before"),
+        (3, -1, -3, "11011111", 1, "one cycle before the set, bit set before"),
+        (4, 0, -8, "1111111111111111", 1, "in the cycle of the set, bit set before"),
+        (5, 1, -3, "11110000", 0, "one cycle after the set, bit set before"),
+        (6, 0, -2, "0011111111", 1, "in the cycle of the Encaps record's set, bit clear before"),
+    ]
+    for index, offset, first, pattern, done, label in trials:
+        s.note(f"clear {label}")
+        s.wr("q", queue, "Q_DOORBELL", index + 1)
+        s.cmd("target_record", queue, offset, 200000)
+        s.wr("q", queue, "Q_IRQ_STATUS", 1, flags=POST | AT_TARGET)
+        s.cmd("irq_pattern", queue, first, pattern)
+        s.cmd("wait_records", queue, index + 1, 20000)
+        s.rd("q", queue, "Q_IRQ_STATUS", done, mask=0x3)
+    expect_outputs(s, [job], memory, keystore, words)
+    s.cmd("check_jobs")
+    s.cmd("drbg_taken", 4, 4)
+
+
+def test_buffer_wrap(s, test):
+    """Encaps-768 jobs with a buffer across the top of the 40-bit address space, one at a time:
+    c out from 48 bytes below 2^40, then ek in from 80 bytes below. The testbench memory wraps
+    addresses at 2^40 as the buffer does, and the model sees the buffer unwrapped. The bursts of
+    each buffer must cover it, the input exactly once, with one burst ending at 2^40 - 1 and the
+    next starting at zero."""
+    start(s, test)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    queue = 12 if NUM_QUEUES > 12 else 3
+    ring = ring_for(queue, 2)
+    setup_queue(s, queue, ring)
+    params = engine.PSET_PARAMS[Pset.ML_KEM_768]
+    ek, _ = keygen_pair(768, "fixed")
+    plan = [("addr1", ADDRESS_TOP - 0x30), ("addr0", ADDRESS_TOP - 0x50)]
+    for index, (name, address) in enumerate(plan):
+        s.note(f"{name} at {address:x}")
+        words = drbg_for(f"{test} {index}", 4)
+        s.cmd("drbg_load", len(words), s.word_file(f"drbg{index}", words))
+        a0, a1, a2 = buffer_addresses(queue, index, params)
+        fields = dict(addr0=a0, addr1=a1, addr2=a2)
+        fields[name] = address
+        desc = Descriptor(Opcode.ENCAPS, Pset.ML_KEM_768, tag=0x7A00 + index, **fields)
+        job = Job(queue, index, desc, index)
+        memory.write(desc.addr0, ek)
+        memory.write(ring.desc_address(index), desc.encode())
+        place_descriptor(s, ring, index, desc)
+        s.cmd("load", f"{desc.addr0:x}", f"{len(ek):x}", s.byte_file(f"q{queue}_i{index}_ek", ek))
+        declare_buffers(s, job)
+        record_lines(s, [job], memory, keystore, {queue: ring})
+        s.cmd("bursts_watch", 1)
+        s.wr("q", queue, "Q_DOORBELL", index + 1)
+        s.cmd("wait_records", queue, index + 1, 200000)
+        expect_outputs(s, [job], memory, keystore, words)
+        s.cmd("check_jobs")
+        s.cmd("drbg_taken", 4, 4)
+        s.cmd("clear_jobs")
+        for buffer in engine.buffer_plan(desc):
+            s.cmd("bursts_check", queue, f"{getattr(desc, buffer.field):x}", f"{buffer.length:x}",
+                  "out" if buffer.output else "in", int(not buffer.output))
+        s.cmd("bursts_watch", 0)
+
+
+TESTS.update({
+    "reg_same_cycle": test_reg_same_cycle,
+    "irq_w1c_meet": test_irq_w1c_meet,
+    "buffer_wrap": test_buffer_wrap,
+})
+
+
+# many queues post only refused descriptors beside one backlogged Encaps queue
+FLOOD_QUEUE = 0
+FLOOD_JOBS = 24
+FLOOD_LAPS = 6
+
+
+def flood_refused(queue, kind):
+    """The one descriptor that fills queue's ring: invalid at the fetch (keyed with the refusal
+    charge), or a Decaps-768 from a slot or KeyGen-512 to a slot that the queue does not own."""
+    params = engine.PSET_PARAMS[Pset.ML_KEM_768]
+    a0, a1, a2 = buffer_addresses(queue, 0, params)
+    tag = 0xF100 + queue
+    if kind == 0:
+        return Descriptor(Opcode.ENCAPS, Pset.ML_KEM_768, tag=tag, addr0=a0 + 8, addr1=a1, addr2=a2)
+    if kind == 1:
+        return Descriptor(Opcode.DECAPS, Pset.ML_KEM_768, key_slot=True, slot=NUM_KEY_SLOTS - 1, tag=tag,
+                          addr0=a0, addr1=a1, addr2=a2)
+    return Descriptor(Opcode.KEYGEN, Pset.ML_KEM_512, key_slot=True, slot=NUM_KEY_SLOTS - 2, tag=tag,
+                      addr0=a0, addr1=a1, addr2=a2)
+
+
+def test_refused_flood(s, test):
+    """Up to twelve queues post only refused descriptors and refill their rings, beside one queue
+    backlogged with Encaps-768 jobs, with weights 1 to 3. Every refused grant is charged the refusal
+    charge, so the Encaps queue's jobs keep starting: the trace checker counts each other queue's
+    refusals between two starts of an Encaps job and holds them to the grant bound of the Scheduling
+    section, and checks every record."""
+    start(s, test, FIXED_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    ek, _ = keygen_pair(768, "fixed")
+    m_words = drbg_for(test, 4)
+    s.cmd("drbg_load", 4 * FLOOD_JOBS, s.word_file("drbg", m_words * FLOOD_JOBS))
+    refusers = [queue for queue in range(NUM_QUEUES) if queue != FLOOD_QUEUE][:12]
+    plan = dict(queue=FLOOD_QUEUE, estimate=engine.ESTIMATES[(Opcode.ENCAPS, False)][Pset.ML_KEM_768],
+                weights={}, rings={}, jobs=[], refusers={})
+    weights = {FLOOD_QUEUE: 2}
+    for number, queue in enumerate(refusers):
+        weights[queue] = 1 + number % 3
+    for queue, weight in weights.items():
+        s.wr("p", 0, "P_WEIGHT", weight, arg=queue, prot="priv")
+    plan["weights"] = weights
+
+    ring = ring_for(FLOOD_QUEUE, 5)
+    setup_queue(s, FLOOD_QUEUE, ring)
+    plan["rings"][FLOOD_QUEUE] = (ring.log2, ring.cpl_base)
+    params = engine.PSET_PARAMS[Pset.ML_KEM_768]
+    for index in range(FLOOD_JOBS):
+        a0, a1, a2 = buffer_addresses(FLOOD_QUEUE, index, params)
+        desc = Descriptor(Opcode.ENCAPS, Pset.ML_KEM_768, tag=0xF000 + index, addr0=a0, addr1=a1, addr2=a2)
+        place_descriptor(s, ring, index, desc)
+        s.cmd("load", f"{a0:x}", f"{len(ek):x}", s.byte_file(f"ek{index}", ek))
+        declare_buffers(s, Job(FLOOD_QUEUE, index, desc, index))
+        plan["jobs"].append(dict(index=index, tag=desc.tag, addr0=a0))
+
+    refuser_log2 = 6
+    for number, queue in enumerate(refusers):
+        kind = number % 3
+        desc = flood_refused(queue, kind)
+        status = engine.refusal(desc, queue, keystore, NUM_KEY_SLOTS)
+        assert status is not None
+        ring_j = ring_for(queue, refuser_log2)
+        setup_queue(s, queue, ring_j)
+        image = s.byte_file(f"q{queue}_refused", desc.encode())
+        for entry in range(1 << refuser_log2):
+            s.cmd("load", f"{ring_j.desc_address(entry):x}", "40", image)
+        plan["rings"][queue] = (ring_j.log2, ring_j.cpl_base)
+        plan["refusers"][queue] = dict(tag=desc.tag, status=int(status),
+                                       key_estimate=engine.key_estimate(desc, NUM_KEY_SLOTS))
+
+    (s.outdir / "flood.json").write_text(json.dumps(plan, indent=1))
+    s.cmd("trace", "trace.txt")
+    for queue in refusers:
+        s.wr("q", queue, "Q_DOORBELL", 1 << refuser_log2)
+    s.wr("q", FLOOD_QUEUE, "Q_DOORBELL", FLOOD_JOBS)
+    # each ring is refilled half a ring at a time, so that it never runs dry while the flood lasts
+    half = 1 << (refuser_log2 - 1)
+    for lap in range(1, FLOOD_LAPS + 1):
+        for queue in refusers:
+            s.cmd("wait_ok", queue, lap * half, 400000)
+            s.wr("q", queue, "Q_DOORBELL", ((lap + 2) * half) & ((2 << refuser_log2) - 1))
+    s.cmd("wait_ok", FLOOD_QUEUE, FLOOD_JOBS, 2000000)
+    for queue in refusers:
+        s.cmd("wait_ok", queue, (FLOOD_LAPS + 2) * half, 400000)
+    s.cmd("check_trace", "python3", "dv/tb/grantcheck.py")
+    key, c = mlkem.encaps_internal(params, ek, engine.drbg_bytes(m_words))
+    c_file = s.byte_file("c", c)
+    key_file = s.byte_file("K", key)
+    for job in plan["jobs"]:
+        a0, a1, a2 = buffer_addresses(FLOOD_QUEUE, job["index"], params)
+        s.cmd("check_mem", f"{a1:x}", f"{len(c):x}", c_file)
+        s.cmd("check_mem", f"{a2:x}", "20", key_file)
+
+
+TESTS.update({
+    "refused_flood": test_refused_flood,
+})
+
+
 if __name__ == "__main__":
     sys.exit(main())

@@ -344,6 +344,64 @@ module tb_top
       last_active[m_axi_awuser] <= cycle;
   end
 
+  // record writes of each queue: the cycle of the address and of its response, matched in ID order
+  longint unsigned cpl_aw_cycle[MAX_QUEUES];
+  int unsigned cpl_aw_count[MAX_QUEUES];
+  longint unsigned cpl_b_cycle[MAX_QUEUES];
+  int unsigned cpl_b_resp[MAX_QUEUES];
+  int unsigned cpl_b_count[MAX_QUEUES];
+  int unsigned cpl_order[$];
+  int unsigned cpl_queue;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_order.delete();
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 4'd3 && cpl_order.size() > 0) begin
+        cpl_queue = cpl_order.pop_front();
+        cpl_b_cycle[cpl_queue] = cycle;
+        cpl_b_resp[cpl_queue] = m_axi_bresp;
+        cpl_b_count[cpl_queue]++;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == 4'd3 && m_axi_awuser < MAX_QUEUES) begin
+        cpl_order.push_back(m_axi_awuser);
+        cpl_aw_cycle[m_axi_awuser] = cycle;
+        cpl_aw_count[m_axi_awuser]++;
+      end
+    end
+  end
+
+  // irq edges of each queue, as the level sampled at each clock edge
+  typedef struct {
+    longint unsigned cycle;
+    bit              level;
+  } irq_edge_t;
+  irq_edge_t irq_edges[MAX_QUEUES][$];
+  logic [NUM_QUEUES-1:0] irq_sampled = '0;
+  always @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (irq[q] !== irq_sampled[q]) irq_edges[q].push_back('{cycle, irq[q] === 1'b1});
+    end
+    irq_sampled <= irq;
+  end
+
+  // bursts of the job contexts while a script watches them
+  typedef struct {
+    bit              write;
+    int unsigned     queue;
+    longint unsigned addr;
+    longint unsigned bytes;
+  } job_burst_t;
+  job_burst_t job_bursts[$];
+  bit burst_watch = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && burst_watch) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid inside {4'd1, 4'd2})
+        job_bursts.push_back('{1'b0, m_axi_aruser, m_axi_araddr, (m_axi_arlen + 1) * STRB_W});
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid inside {4'd1, 4'd2})
+        job_bursts.push_back('{1'b1, m_axi_awuser, m_axi_awaddr, (m_axi_awlen + 1) * STRB_W});
+    end
+  end
+
   // ports in reset, once the reset has seen a clock edge
   logic reset_settled;
   always @(posedge clk) begin
@@ -464,13 +522,25 @@ module tb_top
   logic [7:0] buffer[BUFFER_BYTES];
   logic [63:0] word_buffer[DRBG_WORDS];
   longint unsigned ct_spans[string][$];
+  longint unsigned target_cycle;
+
+  // delays from a record's address to its response, from the response to the irq line, and from
+  // a clear of IRQ_STATUS to the line, as measured; and the next record's predicted cycles
+  longint unsigned record_delay;
+  longint unsigned set_delay;
+  longint unsigned clear_delay;
+  bit set_measured;
+  bit clear_measured;
+  longint unsigned predicted_response;
+  longint unsigned predicted_edge;
   longint unsigned ct_cycles[string][$];
 
   task automatic wait_cycles(longint unsigned count);
     repeat (count) @(posedge clk);
   endtask
 
-  // flags: 1 post only, 2 must be taken in the first cycle offered, 4 strobe 0x1 only
+  // flags: 1 post only, 2 must be taken in the first cycle offered, 4 strobe 0x1 only, 8 must be
+  // taken in the target cycle
   task automatic lite_access(bit write, logic [17:0] addr, logic [31:0] data, logic [2:0] prot,
                              logic [31:0] expect_data, logic [31:0] mask, int unsigned resp,
                              bit check_data, int unsigned flags, string label,
@@ -486,8 +556,9 @@ module tb_top
     req.mask = mask;
     req.expect_resp = resp;
     req.check_data = check_data;
-    req.first_cycle = (flags & 2) != 0;
+    req.first_cycle = (flags & 10) != 0;
     req.label = label;
+    req.at_cycle = (flags & 8) != 0 ? target_cycle : 0;
     if (write) lite_writes.push_back(req);
     else lite_reads.push_back(req);
     result.lost = 1'b0;
@@ -497,6 +568,264 @@ module tb_top
     while (!lite_results.exists(req.id)) @(posedge clk);
     result = lite_results[req.id];
     if (result.lost) fail($sformatf("%s: access to %05h lost in a reset", label, addr));
+  endtask
+
+  // irq level of a queue sampled at the clock edge of a cycle
+  function automatic bit irq_level(int unsigned queue, longint unsigned at);
+    bit level = 1'b0;
+    for (int i = 0; i < irq_edges[queue].size(); i++) begin
+      if (irq_edges[queue][i].cycle > at) break;
+      level = irq_edges[queue][i].level;
+    end
+    return level;
+  endfunction
+
+  // first cycle from a given one in which the queue's irq changed to a level, zero when none
+  function automatic longint unsigned irq_change(int unsigned queue, longint unsigned from,
+                                                 bit level);
+    for (int i = 0; i < irq_edges[queue].size(); i++) begin
+      if (irq_edges[queue][i].cycle >= from && irq_edges[queue][i].level == level)
+        return irq_edges[queue][i].cycle;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint signed signed_dec(string word);
+    longint signed value;
+    if ($sscanf(word, "%d", value) != 1) fail({"script: bad number ", word});
+    return value;
+  endfunction
+
+  // record_calibrate QUEUE TIMEOUT: the queue's next record, from its address to its response
+  // and on to the rise of the irq line, which must be low and enabled for DONE
+  task automatic record_calibrate(const ref string words[$]);
+    int unsigned queue;
+    int unsigned aw_seen;
+    int unsigned b_seen;
+    longint unsigned start = cycle;
+    longint unsigned limit;
+    longint unsigned address_cycle;
+    longint unsigned response_cycle;
+    longint unsigned rise;
+    expect_words(words, 3);
+    queue   = dec(words[1]);
+    limit   = dec(words[2]);
+    aw_seen = cpl_aw_count[queue];
+    checks++;
+    while (cpl_aw_count[queue] == aw_seen && cycle - start <= limit) @(posedge clk);
+    if (cpl_aw_count[queue] == aw_seen) begin
+      fail($sformatf("record_calibrate: queue %0d wrote no record in %0d cycles", queue, limit));
+      return;
+    end
+    address_cycle = cpl_aw_cycle[queue];
+    b_seen = cpl_b_count[queue];
+    while (cpl_b_count[queue] == b_seen && cycle - start <= limit) @(posedge clk);
+    if (cpl_b_count[queue] == b_seen || cpl_b_resp[queue] != 0) begin
+      fail($sformatf("record_calibrate: queue %0d record got no OKAY response", queue));
+      return;
+    end
+    response_cycle = cpl_b_cycle[queue];
+    wait_cycles(64);
+    rise = irq_change(queue, response_cycle, 1'b1);
+    if (irq_level(queue, response_cycle) || rise == 0 || rise > response_cycle + 32) begin
+      fail($sformatf(
+           "record_calibrate: queue %0d irq was not low at the record response in cycle %0d and high within 32 cycles",
+           queue,
+           response_cycle
+           ));
+      return;
+    end
+    record_delay = response_cycle - address_cycle;
+    set_delay = rise - response_cycle;
+    set_measured = 1'b1;
+    note($sformatf(
+         "queue %0d record address in cycle %0d, response %0d cycles later, irq up %0d cycles after that",
+         queue,
+         address_cycle,
+         record_delay,
+         set_delay
+         ));
+  endtask
+
+  // clear_calibrate QUEUE TIMEOUT: the fall of the irq line after a clear of IRQ_STATUS that was
+  // posted for the target cycle while the line was high
+  task automatic clear_calibrate(const ref string words[$]);
+    int unsigned queue;
+    longint unsigned fall;
+    expect_words(words, 3);
+    queue = dec(words[1]);
+    checks++;
+    while (cycle <= target_cycle + dec(words[2])) @(posedge clk);
+    fall = irq_change(queue, target_cycle, 1'b0);
+    if (!irq_level(queue, target_cycle) || fall == 0) begin
+      fail($sformatf(
+           "clear_calibrate: queue %0d irq was not high in the clear's cycle %0d and low within %0d cycles",
+           queue,
+           target_cycle,
+           dec(
+               words[2]
+           )
+           ));
+      return;
+    end
+    clear_delay = fall - target_cycle;
+    clear_measured = 1'b1;
+    note($sformatf("queue %0d irq down %0d cycles after its clear", queue, clear_delay));
+  endtask
+
+  // target_record QUEUE OFFSET TIMEOUT: once the queue's next record address is seen, aim the
+  // target cycle at a clear whose effect on the irq line falls OFFSET cycles after the record's
+  task automatic target_record(const ref string words[$]);
+    int unsigned queue;
+    int unsigned aw_seen;
+    longint unsigned start = cycle;
+    longint signed aim;
+    expect_words(words, 4);
+    queue = dec(words[1]);
+    checks++;
+    if (!set_measured || !clear_measured) begin
+      fail("target_record: the record and clear delays have not been measured");
+      return;
+    end
+    aw_seen = cpl_aw_count[queue];
+    while (cpl_aw_count[queue] == aw_seen && cycle - start <= dec(words[3])) @(posedge clk);
+    if (cpl_aw_count[queue] == aw_seen) begin
+      fail($sformatf("target_record: queue %0d wrote no record in %0d cycles", queue, dec(words[3])
+           ));
+      return;
+    end
+    predicted_response = cpl_aw_cycle[queue] + record_delay;
+    predicted_edge = predicted_response + set_delay;
+    aim = longint'(predicted_edge) - longint'(clear_delay) + signed_dec(words[2]);
+    if (aim <= longint'(cycle) + 1) begin
+      fail($sformatf("target_record: cycle %0d has passed", aim));
+      return;
+    end
+    target_cycle = aim;
+    note($sformatf(
+         "queue %0d record response due in cycle %0d, irq set in %0d, clear aimed at cycle %0d",
+         queue,
+         predicted_response,
+         predicted_edge,
+         target_cycle
+         ));
+  endtask
+
+  // irq_pattern QUEUE FROM PATTERN: the record response came in its predicted cycle, and the irq
+  // levels from FROM cycles after the predicted set onwards are PATTERN
+  task automatic irq_pattern(const ref string words[$]);
+    int unsigned queue;
+    longint signed from;
+    string pattern;
+    string seen = "";
+    expect_words(words, 4);
+    queue = dec(words[1]);
+    from = signed_dec(words[2]);
+    pattern = words[3];
+    while (longint'(cycle) <= longint'(predicted_edge) + from + pattern.len() + 1) @(posedge clk);
+    checks++;
+    if (cpl_b_cycle[queue] != predicted_response || cpl_b_resp[queue] != 0)
+      fail($sformatf(
+           "irq_pattern: queue %0d record response %0d in cycle %0d, predicted OKAY in %0d",
+           queue,
+           cpl_b_resp[queue],
+           cpl_b_cycle[queue],
+           predicted_response
+           ));
+    for (int i = 0; i < pattern.len(); i++)
+      seen = {seen, irq_level(queue, longint'(predicted_edge) + from + i) ? "1" : "0"};
+    checks++;
+    if (seen != pattern)
+      fail($sformatf(
+           "queue %0d irq from cycle %0d: %s, expected %s",
+           queue,
+           longint'(predicted_edge) + from,
+           seen,
+           pattern
+           ));
+    else
+      note($sformatf(
+           "queue %0d irq from cycle %0d: %s", queue, longint'(predicted_edge) + from, seen));
+  endtask
+
+  // bursts_check QUEUE ADDR LEN DIR ONCE: the watched bursts of the queue's jobs in direction DIR
+  // (in or out) cover the buffer, exactly once when ONCE is 1, and none runs past the top of the
+  // address space; a buffer that wraps has one burst ending at the top and one starting at zero
+  task automatic bursts_check(const ref string words[$]);
+    int unsigned queue;
+    longint unsigned lo;
+    longint unsigned length;
+    bit write;
+    bit once;
+    bit ends_at_top = 1'b0;
+    bit starts_at_zero = 1'b0;
+    int unsigned touched = 0;
+    int unsigned missing = 0;
+    int unsigned repeated = 0;
+    int unsigned transfers[];
+    expect_words(words, 6);
+    queue = dec(words[1]);
+    lo = hex(words[2]) & ADDR_MASK;
+    length = hex(words[3]);
+    write = words[4] == "out";
+    once = dec(words[5]) != 0;
+    transfers = new[length];
+    checks++;
+    foreach (job_bursts[i]) begin
+      job_burst_t burst = job_bursts[i];
+      longint unsigned offset = (burst.addr - lo) & ADDR_MASK;
+      if (burst.write != write || burst.queue != queue || offset >= length) continue;
+      touched++;
+      if (burst.addr + burst.bytes > ADDR_MASK + 1)
+        fail($sformatf(
+             "%s burst at %010h of %0d bytes runs past the top of the address space",
+             words[4],
+             burst.addr,
+             burst.bytes
+             ));
+      if (offset + burst.bytes > length)
+        fail($sformatf(
+             "%s burst at %010h of %0d bytes runs past the end of the buffer at %010h",
+             words[4],
+             burst.addr,
+             burst.bytes,
+             lo
+             ));
+      for (longint unsigned k = offset; k < offset + burst.bytes && k < length; k++) transfers[k]++;
+      if (burst.addr + burst.bytes == ADDR_MASK + 1) begin
+        ends_at_top = 1'b1;
+        note($sformatf(
+             "%s burst at %010h of %0d bytes ends at the top", words[4], burst.addr, burst.bytes));
+      end
+      if (burst.addr == 0) begin
+        starts_at_zero = 1'b1;
+        note($sformatf(
+             "%s burst at %010h of %0d bytes starts at zero", words[4], burst.addr, burst.bytes));
+      end
+    end
+    foreach (transfers[k]) begin
+      if (transfers[k] == 0) missing++;
+      else if (transfers[k] > 1) repeated++;
+    end
+    if (missing != 0 || (once && repeated != 0))
+      fail($sformatf(
+           "%s buffer at %010h of %0d bytes: %0d bytes not transferred, %0d more than once, in %0d bursts",
+           words[4],
+           lo,
+           length,
+           missing,
+           repeated,
+           touched
+           ));
+    if (lo + length > ADDR_MASK + 1 && !(ends_at_top && starts_at_zero))
+      fail($sformatf(
+           "%s buffer at %010h wraps, but no burst ends at the top (%0d) or none starts at zero (%0d)",
+           words[4],
+           lo,
+           ends_at_top,
+           starts_at_zero
+           ));
+    note($sformatf("%s buffer at %010h of %0d bytes in %0d bursts", words[4], lo, length, touched));
   endtask
 
   task automatic lite_sync(longint unsigned timeout);
@@ -1530,6 +1859,31 @@ module tb_top
         status   = $system({text, case_dir});
         checks++;
         if (status != 0) fail($sformatf("trace checker exited with %0d", status));
+      end
+      "target": begin
+        // target LEAD: accesses with flag 8 are taken LEAD cycles from now
+        expect_words(words, 2);
+        target_cycle = cycle + dec(words[1]);
+      end
+      "record_calibrate": begin
+        record_calibrate(words);
+      end
+      "clear_calibrate": begin
+        clear_calibrate(words);
+      end
+      "target_record": begin
+        target_record(words);
+      end
+      "irq_pattern": begin
+        irq_pattern(words);
+      end
+      "bursts_watch": begin
+        expect_words(words, 2);
+        burst_watch = dec(words[1]) != 0;
+        job_bursts.delete();
+      end
+      "bursts_check": begin
+        bursts_check(words);
       end
       "note": begin
         string text = words[0];
