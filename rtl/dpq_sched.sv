@@ -42,6 +42,8 @@ module dpq_sched
   logic [NUM_QUEUES-1:0] held_valid_q;
   head_t [NUM_QUEUES-1:0] head_info_q;
   logic [NUM_QUEUES-1:0] pass_q;
+  logic [NUM_QUEUES-1:0] pass_cancelled_q;
+  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] key_weight_q;
   logic [NUM_QUEUES-1:0] posted_prev_q;
   logic [NUM_QUEUES-1:0] quiet_prev_q;
   logic [NUM_QUEUES-1:0] halting_q;
@@ -76,6 +78,7 @@ module dpq_sched
   logic cur_ctx;
   head_t cur_head;
   held_t cur_held;
+  logic [SHARE_W-1:0] cur_key_share;
   logic [GEN_W-1:0] cur_gen;
   status_e cur_status;
   logic job_valid_q;
@@ -99,6 +102,7 @@ module dpq_sched
   logic [NUM_QUEUES-1:0] in_debt;
   logic [NUM_QUEUES-1:0] eligible;
   logic [NUM_QUEUES-1:0] pending;
+  logic [NUM_QUEUES-1:0] contender;
   logic [NUM_QUEUES-1:0] dispatching;
   logic [NUM_QUEUES-1:0] records_open;
   logic [NUM_QUEUES-1:0] fetching;
@@ -136,6 +140,7 @@ module dpq_sched
         && (slot_clash[queue] || (head_info_q[queue].fence && older[queue])));
     assign eligible[queue] = backlogged[queue] && held_valid_q[queue] && !held[queue];
     assign pending[queue] = backlogged[queue] && !held_valid_q[queue] && !count_held[queue];
+    assign contender[queue] = eligible[queue] || (backlogged[queue] && !held_valid_q[queue]);
     assign dispatching[queue] = state_q != S_IDLE && cur_q == QUEUE_SEL_W'(queue);
     assign records_open[queue] = ctx_record != '0
         || (fail_rec_valid_q && fail_rec_q.queue == QUEUE_W'(queue))
@@ -158,6 +163,8 @@ module dpq_sched
   logic refill_go;
   logic correct_go;
   logic [CHARGE_W-1:0] cur_charge;
+  logic [CHARGE_W-1:0] charge_amount;
+  logic [SHARE_W-1:0] charge_share;
   logic signed [BALANCE_W-1:0] balance[NUM_QUEUES];
   assign correct_go = job.end_valid && ctx_busy_q[job.end_ctx];
 
@@ -166,14 +173,14 @@ module dpq_sched
   ) u_deficit (
       .clk(clk),
       .rst_n(rst_n),
-      .weight(qcfg.weight),
       .quantum(qcfg.quantum),
       .backlogged(backlogged),
       .restart(qcfg.restart & halted_q),
       .refill(refill_go),
       .charge_valid(charge_go),
       .charge_queue(cur_q),
-      .charge_amount(cur_charge),
+      .charge_amount(charge_amount),
+      .charge_share(charge_share),
       .correct_valid(correct_go),
       .correct_queue(ctx_queue_q[job.end_ctx]),
       .correct_charge(ctx_charge_q[job.end_ctx]),
@@ -236,6 +243,7 @@ module dpq_sched
   logic [QUEUE_SEL_W-1:0] order_pick;
   logic order_ready;
   logic order_rotation;
+  logic [NUM_QUEUES-1:0] order_waiting;
   logic order_refill;
 
   dpq_sched_order #(
@@ -246,6 +254,8 @@ module dpq_sched
       .weight(qcfg.weight),
       .eligible(eligible),
       .pending(pending),
+      .contender(contender),
+      .key_weight(key_weight_q),
       .pass(pass_q),
       .in_debt(in_debt),
       .balance(balance),
@@ -257,11 +267,12 @@ module dpq_sched
       .pick(order_pick),
       .pick_ready(order_ready),
       .rotation(order_rotation),
+      .waiting(order_waiting),
       .refill_due(order_refill)
   );
 
-  // a head that will be refused is keyed with no estimate
-  assign head_estimate = done_head.invalid ? '0 : charge_of(
+  // a head that will be refused is keyed with the charge of a refusal
+  assign head_estimate = done_head.invalid ? REFUSE_CHARGE : charge_of(
       opcode_e'(4'(done_held.opcode)), done_held.pset, done_head.key_slot
   );
 
@@ -293,16 +304,20 @@ module dpq_sched
 
   assign decide = settle_q == '0 && state_q == S_IDLE && job.init_done && ctx_available != '0
       && !deficit_busy;
-  assign grant_go = decide && order_found && order_ready && !order_refill;
-  assign refill_go = decide && order_refill;
+  // while a holder waits, a refill goes with the rotation grant, otherwise in place of a grant
+  assign grant_go = decide && order_found && order_ready && (!order_refill || order_rotation);
+  assign refill_go = decide && order_refill && (!order_rotation || (order_found && order_ready));
   assign still = held_valid_q[cur_q] && running[cur_q];
   assign key_answer = key.rsp_valid
       && (state_q == S_KEY_WAIT || (state_q == S_KEY_REQ && key.req_ready));
+  // every outcome of a grant is charged, so each waits for the balances to settle
   assign commit_go = state_q == S_COMMIT && still && !deficit_busy && job.ctx_free[cur_ctx];
-  assign charge_go = commit_go;
-  assign fail_go = state_q == S_FAIL && still;
-  assign cancel_go = !still && (state_q == S_DECIDE || state_q == S_COMMIT || state_q == S_FAIL
-      || (state_q == S_KEY_WAIT && key_answer));
+  assign fail_go = state_q == S_FAIL && still && !deficit_busy;
+  assign cancel_go = !still && !deficit_busy
+      && (state_q == S_DECIDE || state_q == S_COMMIT || state_q == S_FAIL);
+  assign charge_go = commit_go || fail_go || cancel_go;
+  assign charge_amount = commit_go ? cur_charge : REFUSE_CHARGE;
+  assign charge_share = commit_go ? unit_share(qcfg.weight[cur_q]) : cur_key_share;
   assign consume_go = commit_go || fail_go;
 
   always_ff @(posedge clk) begin
@@ -312,6 +327,7 @@ module dpq_sched
       cur_ctx <= 1'b0;
       cur_head <= '0;
       cur_held <= '0;
+      cur_key_share <= '0;
       cur_gen <= '0;
       cur_status <= ST_OK;
       cur_charge <= '0;
@@ -334,6 +350,7 @@ module dpq_sched
             cur_q <= order_pick;
             cur_ctx <= !ctx_available[0];
             cur_head <= head_info_q[order_pick];
+            cur_key_share <= unit_share(key_weight_q[order_pick]);
             cur_gen <= '0;
             state_q <= S_READ;
           end
@@ -344,8 +361,9 @@ module dpq_sched
         end
         S_DECIDE: begin
           cur_charge <= charge_of(opcode_e'(4'(cur_held.opcode)), cur_held.pset, cur_head.key_slot);
-          if (!still) state_q <= S_IDLE;
-          else if (cur_head.invalid) begin
+          if (!still) begin
+            if (cancel_go) state_q <= S_IDLE;
+          end else if (cur_head.invalid) begin
             cur_status <= ST_DESC_INVALID;
             state_q <= S_FAIL;
           end else if (cur_head.key_slot) state_q <= S_KEY_REQ;
@@ -354,7 +372,7 @@ module dpq_sched
         S_KEY_REQ, S_KEY_WAIT: begin
           if (key_answer) begin
             cur_gen <= key.rsp_gen;
-            if (!still) state_q <= S_IDLE;
+            if (!still) state_q <= S_COMMIT;
             else if (key.rsp_status == KEY_OK) state_q <= S_COMMIT;
             else begin
               cur_status <= (key.rsp_status == KEY_EMPTY) ? ST_SLOT_EMPTY : ST_SLOT_DENIED;
@@ -368,7 +386,8 @@ module dpq_sched
           if (cancel_go || commit_go) state_q <= S_IDLE;
         end
         S_FAIL: begin
-          state_q <= cancel_go ? S_IDLE : S_RECORD;
+          if (cancel_go) state_q <= S_IDLE;
+          else if (fail_go) state_q <= S_RECORD;
         end
         default: begin
           if (fail_taken) state_q <= S_IDLE;
@@ -547,6 +566,8 @@ module dpq_sched
       held_valid_q <= '0;
       head_info_q <= '0;
       pass_q <= '0;
+      pass_cancelled_q <= '0;
+      key_weight_q <= '0;
       posted_prev_q <= '0;
       quiet_prev_q <= '0;
       halting_q <= '0;
@@ -563,9 +584,13 @@ module dpq_sched
         // first job posted to an empty ring with nothing in flight, kept until the head goes
         if (!posted[queue] || halting_q[queue] || halted_q[queue]) pass_q[queue] <= 1'b0;
         else if (!posted_prev_q[queue] && quiet_prev_q[queue]) pass_q[queue] <= 1'b1;
+        if (!pass_q[queue]) pass_cancelled_q[queue] <= 1'b0;
 
         // a stopped queue lets go of its held descriptor
         if (!running[queue]) held_valid_q[queue] <= 1'b0;
+
+        // the weight of the key follows the register until the head arrives
+        if (!held_valid_q[queue]) key_weight_q[queue] <= qcfg.weight[queue];
 
         // halt once the queue's jobs and records are gone
         // the first descriptor without a record is the completion index once all is gone
@@ -599,6 +624,13 @@ module dpq_sched
         pass_q[cur_q] <= 1'b0;
       end
 
+      // A pass outlives one cancelled grant. A cancel leaves the pointer in place, so a holder
+      // that stopped itself at every grant would otherwise be picked again each time.
+      if (cancel_go && pass_q[cur_q]) begin
+        if (pass_cancelled_q[cur_q]) pass_q[cur_q] <= 1'b0;
+        pass_cancelled_q[cur_q] <= 1'b1;
+      end
+
       if (fetch_fault) begin
         halting_q[done_queue]   <= 1'b1;
         halt_code_q[done_queue] <= HALT_DESC_BUS;
@@ -625,6 +657,6 @@ module dpq_sched
 
   // the completion unit owns its restart; fetch status is only for the checker
   logic unused_sched;
-  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding, order_rotation};
+  assign unused_sched = ^{qcfg.cpl_base, key.rsp_data, fetch_outstanding, order_waiting};
 
 endmodule

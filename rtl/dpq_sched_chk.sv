@@ -23,6 +23,7 @@ module dpq_sched_chk
     input logic                                           grant,
     input logic                                           refill,
     input logic                                           consume,
+    input logic                                           fail,
     input logic                                           cancel,
     input logic        [QUEUE_SEL_W-1:0]                  consume_queue,
     input logic        [QUEUE_SEL_W-1:0]                  pointer,
@@ -65,9 +66,11 @@ module dpq_sched_chk
     input logic        [ NUM_QUEUES-1:0]                  cpl_pending,
     input logic                                           charge,
     input logic        [           13:0]                  charge_amount,
+    input logic        [    SHARE_W-1:0]                  charge_share,
     input logic        [ NUM_QUEUES-1:0]                  pass,
     input logic        [ NUM_QUEUES-1:0]                  eligible,
     input logic        [ NUM_QUEUES-1:0]                  pending,
+    input logic        [ NUM_QUEUES-1:0]                  backlogged,
     input logic        [ NUM_QUEUES-1:0]                  in_debt,
     input logic        [QUEUE_SEL_W-1:0]                  pick,
     input logic                                           rotation,
@@ -152,8 +155,12 @@ module dpq_sched_chk
   )) == estimate(
       job_opcode, job_pset, job_key_slot
   ));
-  a_charge_only_jobs :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) charge |=> job_valid);
+  a_charge_each_outcome :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) charge == (consume || cancel));
+  a_charge_dispatch_only :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) charge && !fail && !cancel |=> job_valid);
 
   // ring order, exactly once
   a_ring_order :
@@ -200,8 +207,6 @@ module dpq_sched_chk
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
   )) (grant || refill) |-> ctx_free != '0 && init_done);
-  a_grant_or_refill :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(grant && refill));
 
   // at most two dispatched and not completed
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
@@ -319,6 +324,43 @@ module dpq_sched_chk
   // ORDER_LATENCY cycles late, so only a queue eligible all through that time is compared.
   localparam int unsigned ORDER_LATENCY = 1 + QUEUE_SEL_W;
 
+  // weight of each queue's key: taken when its head arrives, the register while it has none
+  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] stored_weight;
+  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] key_weight;
+  logic [NUM_QUEUES-1:0] contender;
+  logic [NUM_QUEUES-1:0] outweighed;
+  logic [SHARE_W-1:0] granted_share;
+
+  always_ff @(posedge clk) begin
+    if (store) stored_weight[store_queue] <= weight[store_queue];
+    if (grant) granted_share <= unit_share(key_weight[pick]);
+  end
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      key_weight[queue] = held_valid[queue] ? stored_weight[queue] : weight[queue];
+      contender[queue]  = eligible[queue] || (backlogged[queue] && !held_valid[queue]);
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      outweighed[queue] = 1'b0;
+      for (int other = 0; other < NUM_QUEUES; other++) begin
+        if (contender[other] && key_weight[other] > key_weight[queue]) outweighed[queue] = 1'b1;
+      end
+    end
+  end
+
+  // a grant that starts no job costs the refusal charge, scaled by the weight of its head's key
+  a_refuse_charge :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) charge && (fail || cancel) |-> charge_amount == 14'd1024 && charge_share == granted_share);
+  a_dispatch_share :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) charge && !fail && !cancel |-> charge_share == unit_share(
+      weight[consume_queue]
+  ));
+
   logic [NUM_QUEUES-1:0] pass_offered;
   logic [NUM_QUEUES-1:0] offered_last;
   logic [NUM_QUEUES-1:0] offered_before;
@@ -340,7 +382,7 @@ module dpq_sched_chk
     pointer_last <= pointer;
     eligible_seen <= {eligible_seen[ORDER_LATENCY-1:0], eligible};
   end
-  assign pass_offered  = pass & (eligible | pending);
+  assign pass_offered  = pass & (eligible | pending) & ~outweighed;
   assign eligible_last = eligible_seen[0];
 
   always_comb begin
@@ -366,7 +408,8 @@ module dpq_sched_chk
   end
 
   // key of each head by the Scheduling section: the balance less half the estimate, in the
-  // balance units of the weight at the fetch, with no estimate for a head that will be refused
+  // balance units of the weight at the fetch, with the refusal charge for a head that will be
+  // refused
   longint half_estimate[NUM_QUEUES];
   longint key[NUM_QUEUES];
 
@@ -374,8 +417,8 @@ module dpq_sched_chk
     if (!rst_n) begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) half_estimate[queue] <= 0;
     end else if (store) begin
-      half_estimate[store_queue] <= store_invalid ? 0 :
-          longint'(estimate(store_opcode, store_pset, store_key_slot) / 2) *
+      half_estimate[store_queue] <= longint
+          '((store_invalid ? 1024 : estimate(store_opcode, store_pset, store_key_slot)) / 2) *
           longint'(WEIGHT_LCM / int'(weight[store_queue]));
     end
   end
@@ -402,10 +445,17 @@ module dpq_sched_chk
   end
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) grant |-> eligible_last[pick]);
+  // every eligible queue but the waiting holders is in debt; while one waits the refill comes
+  // with the rotation grant, otherwise in place of a grant
   a_refill_in_debt :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) refill |-> eligible_last != '0 && (eligible_last & ~in_debt_last) == '0);
+  )) refill |-> eligible_before != '0 &&
+      (eligible_before & ~in_debt_before & ~offered_before) == '0);
+  a_refill_with_rotation :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) refill |-> grant == (offered_before != '0));
 
   c_rotation_grant :
   cover property (@(posedge clk) disable iff (!$sampled(
@@ -419,6 +469,16 @@ module dpq_sched_chk
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) job_valid && job_fence);
   c_refill :
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) refill);
+  c_refill_with_grant :
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) refill && grant);
+  c_holder_outweighed :
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (pass & (eligible | pending) & outweighed) != '0);
+  c_refuse_charge :
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) charge && fail);
+  c_cancel_charge :
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) charge && cancel);
   c_cancel :
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cancel);
 
@@ -445,6 +505,7 @@ bind dpq_sched dpq_sched_chk #(
     .grant(grant_go),
     .refill(refill_go),
     .consume(consume_go),
+    .fail(fail_go),
     .cancel(cancel_go),
     .consume_queue(cur_q),
     .pointer(pointer_q),
@@ -486,10 +547,12 @@ bind dpq_sched dpq_sched_chk #(
     .rec(cpl.rec),
     .cpl_pending(cpl.pending),
     .charge(charge_go),
-    .charge_amount(cur_charge),
+    .charge_amount(charge_amount),
+    .charge_share(charge_share),
     .pass(pass_q),
     .eligible(eligible),
     .pending(pending),
+    .backlogged(backlogged),
     .in_debt(in_debt),
     .pick(order_pick),
     .rotation(order_rotation),

@@ -5,25 +5,25 @@ module dpq_sched_deficit
     parameter  int unsigned NUM_QUEUES  = 16,
     localparam int unsigned QUEUE_SEL_W = $clog2(NUM_QUEUES)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
-    input  logic        [  QUANTUM_W-1:0]               quantum,
-    input  logic        [ NUM_QUEUES-1:0]               backlogged,
-    input  logic        [ NUM_QUEUES-1:0]               restart,
-    input  logic                                        refill,
-    input  logic                                        charge_valid,
-    input  logic        [QUEUE_SEL_W-1:0]               charge_queue,
-    input  logic        [   CHARGE_W-1:0]               charge_amount,
-    input  logic                                        correct_valid,
-    input  logic        [QUEUE_SEL_W-1:0]               correct_queue,
-    input  logic        [   CHARGE_W-1:0]               correct_charge,
-    input  logic        [    CYCLE_W-1:0]               correct_cycles,
-    input  logic        [    SHARE_W-1:0]               correct_share,
-    output logic signed [  BALANCE_W-1:0]               balance       [NUM_QUEUES],
-    output logic        [ NUM_QUEUES-1:0]               in_debt,
-    output logic                                        busy,
-    output logic                                        updated
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [  QUANTUM_W-1:0] quantum,
+    input  logic        [ NUM_QUEUES-1:0] backlogged,
+    input  logic        [ NUM_QUEUES-1:0] restart,
+    input  logic                          refill,
+    input  logic                          charge_valid,
+    input  logic        [QUEUE_SEL_W-1:0] charge_queue,
+    input  logic        [   CHARGE_W-1:0] charge_amount,
+    input  logic        [    SHARE_W-1:0] charge_share,
+    input  logic                          correct_valid,
+    input  logic        [QUEUE_SEL_W-1:0] correct_queue,
+    input  logic        [   CHARGE_W-1:0] correct_charge,
+    input  logic        [    CYCLE_W-1:0] correct_cycles,
+    input  logic        [    SHARE_W-1:0] correct_share,
+    output logic signed [  BALANCE_W-1:0] balance       [NUM_QUEUES],
+    output logic        [ NUM_QUEUES-1:0] in_debt,
+    output logic                          busy,
+    output logic                          updated
 );
 
   localparam int unsigned DELTA_W = CORRECT_CYCLES_W + 2;
@@ -142,12 +142,12 @@ module dpq_sched_deficit
       pending_count_q <= count_after_take + PENDING_W'(correct_valid);
 
       // a charge never meets an update in flight, because it waits for busy to fall; a
-      // correction is applied with the weight its job was charged with
+      // correction is applied with the share its job was charged with
       select_valid_q  <= charge_valid || take_pending;
       if (charge_valid) begin
         select_queue_q <= charge_queue;
         select_delta_q <= -DELTA_W'(charge_amount);
-        select_share_q <= unit_share(weight[charge_queue]);
+        select_share_q <= charge_share;
       end else if (take_pending) begin
         select_queue_q <= pending_queue_q[0];
         select_delta_q <= kept_delta[0];

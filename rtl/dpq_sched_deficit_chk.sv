@@ -6,24 +6,24 @@ module dpq_sched_deficit_chk
     parameter int unsigned NUM_QUEUES  = 16,
     parameter int unsigned QUEUE_SEL_W = 4
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
-    input logic        [  QUANTUM_W-1:0]               quantum,
-    input logic        [ NUM_QUEUES-1:0]               backlogged,
-    input logic        [ NUM_QUEUES-1:0]               restart,
-    input logic                                        refill,
-    input logic                                        charge,
-    input logic        [QUEUE_SEL_W-1:0]               charge_queue,
-    input logic        [   CHARGE_W-1:0]               charge_amount,
-    input logic                                        busy,
-    input logic                                        updated,
-    input logic                                        correct,
-    input logic        [QUEUE_SEL_W-1:0]               correct_queue,
-    input logic        [   CHARGE_W-1:0]               correct_charge,
-    input logic        [    CYCLE_W-1:0]               correct_cycles,
-    input logic        [            1:0]               pending,
-    input logic signed [  BALANCE_W-1:0]               balance       [NUM_QUEUES]
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic        [  QUANTUM_W-1:0] quantum,
+    input logic        [ NUM_QUEUES-1:0] backlogged,
+    input logic        [ NUM_QUEUES-1:0] restart,
+    input logic                          refill,
+    input logic                          charge,
+    input logic        [QUEUE_SEL_W-1:0] charge_queue,
+    input logic        [   CHARGE_W-1:0] charge_amount,
+    input logic        [    SHARE_W-1:0] charge_share,
+    input logic                          busy,
+    input logic                          updated,
+    input logic                          correct,
+    input logic        [QUEUE_SEL_W-1:0] correct_queue,
+    input logic        [   CHARGE_W-1:0] correct_charge,
+    input logic        [    CYCLE_W-1:0] correct_cycles,
+    input logic        [            1:0] pending,
+    input logic signed [  BALANCE_W-1:0] balance       [NUM_QUEUES]
 );
 
   localparam int unsigned CHARGE_DELAY = 4;
@@ -99,9 +99,7 @@ module dpq_sched_deficit_chk
       if (charge) begin
         charged_queue <= charge_queue;
         charged_expect <= longint'(balance[charge_queue])
-            - longint'(charge_amount) * longint'(unit_share(
-            weight[charge_queue]
-        ));
+            - longint'(charge_amount) * longint'(charge_share);
       end
     end
   end
@@ -145,7 +143,6 @@ bind dpq_sched_deficit dpq_sched_deficit_chk #(
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .weight(weight),
     .quantum(quantum),
     .backlogged(backlogged),
     .restart(restart),
@@ -153,6 +150,7 @@ bind dpq_sched_deficit dpq_sched_deficit_chk #(
     .charge(charge_valid),
     .charge_queue(charge_queue),
     .charge_amount(charge_amount),
+    .charge_share(charge_share),
     .busy(busy),
     .updated(updated),
     .correct(correct_valid),

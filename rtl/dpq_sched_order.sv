@@ -11,6 +11,8 @@ module dpq_sched_order
     input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] weight,
     input  logic        [ NUM_QUEUES-1:0]               eligible,
     input  logic        [ NUM_QUEUES-1:0]               pending,
+    input  logic        [ NUM_QUEUES-1:0]               contender,
+    input  logic        [ NUM_QUEUES-1:0][WEIGHT_W-1:0] key_weight,
     input  logic        [ NUM_QUEUES-1:0]               pass,
     input  logic        [ NUM_QUEUES-1:0]               in_debt,
     input  logic signed [  BALANCE_W-1:0]               balance    [NUM_QUEUES],
@@ -22,6 +24,7 @@ module dpq_sched_order
     output logic        [QUEUE_SEL_W-1:0]               pick,
     output logic                                        pick_ready,
     output logic                                        rotation,
+    output logic        [ NUM_QUEUES-1:0]               waiting,
     output logic                                        refill_due
 );
 
@@ -56,6 +59,8 @@ module dpq_sched_order
   // registered view of the queues
   logic [NUM_QUEUES-1:0] eligible_q;
   logic [NUM_QUEUES-1:0] pending_q;
+  logic [NUM_QUEUES-1:0] contender_q;
+  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] key_weight_q;
   logic [NUM_QUEUES-1:0] pass_q;
   logic [NUM_QUEUES-1:0][ORDER_KEY_W-1:0] key_q;
   logic [NUM_QUEUES-1:0][QUEUE_SEL_W-1:0] rank_q;
@@ -66,16 +71,20 @@ module dpq_sched_order
     if (!rst_n) begin
       eligible_q <= '0;
       pending_q <= '0;
+      contender_q <= '0;
+      key_weight_q <= '0;
       pass_q <= '0;
       key_q <= '0;
       rank_q <= '0;
       in_debt_q <= '0;
       stale_q <= '0;
     end else begin
-      eligible_q <= eligible;
-      pending_q  <= pending;
-      pass_q     <= pass;
-      in_debt_q  <= in_debt;
+      eligible_q   <= eligible;
+      pending_q    <= pending;
+      contender_q  <= contender;
+      key_weight_q <= key_weight;
+      pass_q       <= pass;
+      in_debt_q    <= in_debt;
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         logic signed [ORDER_KEY_W-1:0] key;
         stale_q[queue] <= load_q && load_queue_q == QUEUE_SEL_W'(queue);
@@ -89,25 +98,51 @@ module dpq_sched_order
     end
   end
 
-  // while a pass holder is offered, grants go round robin after the pointer over the eligible
-  // queues out of debt and the pass holders, and a pass holder still being fetched is waited
-  // for. Every other queue then gets at most one turn before the pass holder.
+  // A pass holder waits only while no contender (eligible, or backlogged with its head not on
+  // chip) carries a heavier key weight. While one waits, grants go round robin after the pointer
+  // over the eligible queues out of debt and the waiting holders, and a holder still being
+  // fetched is waited for. Every other queue then gets at most one turn before the holder.
+  localparam int unsigned LEVEL_COUNT = 1 << WEIGHT_W;
+
+  logic [LEVEL_COUNT-1:0] level_present;
+  logic [LEVEL_COUNT-1:0] level_beaten;
+  logic [NUM_QUEUES-1:0] outweighed;
   logic [NUM_QUEUES-1:0] pass_offer;
   logic [NUM_QUEUES-1:0] rotation_offer;
   logic rotation_q;
+  logic [NUM_QUEUES-1:0] waiting_q;
+  logic refill_due_q;
   logic rotation_found_q;
   logic [QUEUE_SEL_W-1:0] rotation_pick_q;
 
-  assign pass_offer = (eligible_q | pending_q) & pass_q;
+  always_comb begin
+    level_present = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (contender_q[queue]) level_present[key_weight_q[queue]] = 1'b1;
+    end
+    level_beaten = '0;
+    for (int level = LEVEL_COUNT - 2; level >= 0; level--) begin
+      level_beaten[level] = level_beaten[level+1] | level_present[level+1];
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      outweighed[queue] = level_beaten[key_weight_q[queue]];
+    end
+  end
+
+  assign pass_offer = (eligible_q | pending_q) & pass_q & ~outweighed;
   assign rotation_offer = (eligible_q & ~in_debt_q) | pass_offer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rotation_q <= 1'b0;
+      waiting_q <= '0;
+      refill_due_q <= 1'b0;
       rotation_found_q <= 1'b0;
       rotation_pick_q <= '0;
     end else begin
       rotation_q <= pass_offer != '0;
+      waiting_q <= pass_offer;
+      refill_due_q <= eligible_q != '0 && (eligible_q & ~in_debt_q & ~pass_offer) == '0;
       rotation_found_q <= rotation_offer != '0;
       rotation_pick_q <= QUEUE_SEL_W'(onehot_index(
           first_after(MAX_QUEUES'(rotation_offer), QUEUE_W'(pointer))
@@ -166,9 +201,9 @@ module dpq_sched_order
   assign rotation = rotation_q;
   assign pick_ready = eligible_q[pick];
 
-  // an eligible pass holder is granted whatever its balance, so no refill goes before it
-  assign refill_due = eligible_q != '0 && (eligible_q & ~in_debt_q) == '0
-      && (eligible_q & pass_q) == '0;
+  // a waiting holder is granted whatever its balance, so its debt does not hold a refill back
+  assign refill_due = refill_due_q;
+  assign waiting = waiting_q;
 
   // every estimate is even
   logic unused_order;

@@ -16,6 +16,9 @@ package dpq_sched_pkg;
   localparam int unsigned CREDIT_W = QUANTUM_W + SHARE_W;
   localparam int unsigned CORRECT_CYCLES_W = 20;
 
+  // charge of a grant that starts no job, and the estimate of a head that will be refused
+  localparam logic [CHARGE_W-1:0] REFUSE_CHARGE = CHARGE_W'(1024);
+
   // descriptor fields kept from fetch to dispatch
   typedef struct packed {
     logic [OP_W-1:0]       opcode;

@@ -10,6 +10,7 @@ module dpq_sched_start_chk
     input logic [NUM_QUEUES-1:0]                  force_disable,
     input logic [NUM_QUEUES-1:0][RING_LOG2_W-1:0] ring_log2,
     input logic [NUM_QUEUES-1:0][      IDX_W-1:0] doorbell,
+    input logic [NUM_QUEUES-1:0][   WEIGHT_W-1:0] weight,
     input logic [NUM_QUEUES-1:0]                  restart,
     input logic [NUM_QUEUES-1:0][      IDX_W-1:0] head,
     input logic [NUM_QUEUES-1:0]                  halted,
@@ -31,8 +32,11 @@ module dpq_sched_start_chk
 
   // a queue waits from the doorbell that makes it backlogged, with no job in flight and no
   // descriptor posted, until its head descriptor is taken; the other queues' jobs and head
-  // moves meanwhile are counted
+  // moves meanwhile are counted. The bound is that of equal weights, so a wait during which
+  // the weights differed is not judged.
   logic [NUM_QUEUES-1:0] waiting;
+  logic [NUM_QUEUES-1:0] uneven_seen;
+  logic uneven;
   logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] jobs_seen;
   logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] turns_seen;
 
@@ -51,6 +55,13 @@ module dpq_sched_start_chk
     assign dispatched[queue] = job_valid && (job_queue == QUEUE_W'(queue));
   end
 
+  always_comb begin
+    uneven = 1'b0;
+    for (int queue = 1; queue < NUM_QUEUES; queue++) begin
+      if (weight[queue] != weight[0]) uneven = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       backlogged_q <= '0;
@@ -58,6 +69,7 @@ module dpq_sched_start_chk
       restart_q <= '0;
       head_q <= '0;
       waiting <= '0;
+      uneven_seen <= '0;
       jobs_seen <= '0;
       turns_seen <= '0;
     end else begin
@@ -68,13 +80,15 @@ module dpq_sched_start_chk
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         if (started[queue]) begin
           waiting[queue] <= 1'b1;
+          uneven_seen[queue] <= uneven;
           jobs_seen[queue] <= '0;
           turns_seen[queue] <= '0;
         end else if (waiting[queue] && (turn[queue] || !backlogged[queue])) begin
           waiting[queue] <= 1'b0;
         end else if (waiting[queue]) begin
-          jobs_seen[queue]  <= jobs_seen[queue] | dispatched;
-          turns_seen[queue] <= turns_seen[queue] | turn;
+          uneven_seen[queue] <= uneven_seen[queue] | uneven;
+          jobs_seen[queue]   <= jobs_seen[queue] | dispatched;
+          turns_seen[queue]  <= turns_seen[queue] | turn;
         end
       end
     end
@@ -95,12 +109,14 @@ module dpq_sched_start_chk
     assert_one_job_each :
     assert property (@(posedge clk) disable iff (!$sampled(
         rst_n
-    )) waiting[queue] && !turn[queue] |-> (jobs_seen[queue] & dispatched) == '0);
+    )) waiting[queue] && !uneven_seen[queue] && !uneven &&
+        !turn[queue] |-> (jobs_seen[queue] & dispatched) == '0);
 
     assert_one_turn_each :
     assert property (@(posedge clk) disable iff (!$sampled(
         rst_n
-    )) waiting[queue] && !turn[queue] |-> (turns_seen[queue] & turn) == '0);
+    )) waiting[queue] && !uneven_seen[queue] && !uneven &&
+        !turn[queue] |-> (turns_seen[queue] & turn) == '0);
   end
 `endif
 
@@ -115,6 +131,7 @@ bind dpq_sched dpq_sched_start_chk #(
     .force_disable(qcfg.force_disable),
     .ring_log2    (qcfg.ring_log2),
     .doorbell     (qcfg.doorbell),
+    .weight       (qcfg.weight),
     .restart      (qcfg.restart),
     .head         (qcfg.head),
     .halted       (qcfg.halted),

@@ -311,6 +311,13 @@ module fv_sched
                 || (dut.job_valid_q && dut.job_ctx_q == 1'(ctx)));
       end
 
+      // equal weights give equal key weights, so no pass holder is outweighed
+      assert (dut.held_valid_q == '0 || dut.key_weight_q[0] == weight);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (dut.key_weight_q[q] == dut.key_weight_q[0]);
+        assert (dut.u_order.key_weight_q[q] == dut.u_order.key_weight_q[0]);
+      end
+
       // ring indices
       for (int q = 0; q < NUM_QUEUES; q++) begin
         assert (cpl_index[q] == (cpl_index[q] & mask[q]));

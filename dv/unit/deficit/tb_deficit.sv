@@ -16,7 +16,6 @@ module tb_deficit;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
-  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] weight;
   logic [QUANTUM_W-1:0] quantum;
   logic [NUM_QUEUES-1:0] backlogged;
   logic [NUM_QUEUES-1:0] restart;
@@ -24,6 +23,7 @@ module tb_deficit;
   logic charge_valid;
   logic [QUEUE_SEL_W-1:0] charge_queue;
   logic [CHARGE_W-1:0] charge_amount;
+  logic [SHARE_W-1:0] charge_share;
   logic correct_valid;
   logic [QUEUE_SEL_W-1:0] correct_queue;
   logic [CHARGE_W-1:0] correct_charge;
@@ -39,7 +39,6 @@ module tb_deficit;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .weight(weight),
       .quantum(quantum),
       .backlogged(backlogged),
       .restart(restart),
@@ -47,6 +46,7 @@ module tb_deficit;
       .charge_valid(charge_valid),
       .charge_queue(charge_queue),
       .charge_amount(charge_amount),
+      .charge_share(charge_share),
       .correct_valid(correct_valid),
       .correct_queue(correct_queue),
       .correct_charge(correct_charge),
@@ -77,7 +77,6 @@ module tb_deficit;
     longint cap;
     @(negedge clk);
     rst_n = 1'b0;
-    weight = '{default: 4'd1};
     quantum = 16'(QUANTUM_RESET);
     backlogged = '0;
     restart = '0;
@@ -85,6 +84,7 @@ module tb_deficit;
     charge_valid = 1'b0;
     charge_queue = '0;
     charge_amount = '0;
+    charge_share = '0;
     correct_valid = 1'b0;
     correct_queue = '0;
     correct_charge = '0;
