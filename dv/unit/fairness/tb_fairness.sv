@@ -8,7 +8,7 @@ module tb_fairness
   localparam int unsigned WATCHDOG_CYCLES = 40_000_000;
   localparam int unsigned WINDOW = 1000;
   localparam int unsigned MIXED_RECORDS = 4000;
-  localparam int unsigned PACED_RECORDS = 800;
+  localparam int unsigned PACED_RECORDS = 2400;
   localparam int unsigned PACED_SKIP = 100;
   localparam real TARGET_ERROR = 0.05;
 
@@ -370,7 +370,8 @@ module tb_fairness
   endtask
 
   // one weight-1 queue that posts one descriptor each time it is idle, among weight-8 queues
-  // that stay backlogged
+  // that stay backlogged. Its pass never counts as waiting beside heavier contenders, so pacing
+  // must not earn it more than its weighted share, give or take the longest job of the mix.
   task automatic test_paced();
     bit stop_feeding = 0;
     int paced = NUM_QUEUES - 1;
@@ -378,6 +379,7 @@ module tb_fairness
     longint paced_cycles = 0;
     longint all_cycles = 0;
     int weight_sum;
+    int longest;
     real share;
     real weighted;
     reset_all();
@@ -409,8 +411,17 @@ module tb_fairness
     end
     share = real'(paced_cycles) / real'(all_cycles);
     weighted = 1.0 / real'(weight_sum);
+    longest = 0;
+    foreach (operations[i]) if (operations[i].cycles > longest) longest = operations[i].cycles;
     checks++;
     if (paced_jobs == 0) fail("paced queue: no records");
+    if (real'(paced_cycles) > weighted * real'(all_cycles) + real'(longest))
+      fail($sformatf(
+           "paced queue: %0d cycles, more than its weighted share of %0.0f and one job of %0d",
+           paced_cycles,
+           weighted * real'(all_cycles),
+           longest
+           ));
     $display(
         "paced weight-1 queue among %0d weight-8 queues: %0d of %0d records, share %0.2f%% of the cycles against a weighted share of %0.2f%% (%0.1f times)",
         NUM_QUEUES - 1, paced_jobs, record_queue.size() - PACED_SKIP, 100.0 * share,

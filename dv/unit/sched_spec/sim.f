@@ -1,4 +1,5 @@
 +incdir+dv/unit/sched
++incdir+dv/unit/sched_spec
 rtl/dpq_pkg.sv
 rtl/dpq_sched_pkg.sv
 rtl/dpq_qcfg_if.sv

@@ -5,7 +5,7 @@ module tb_sched_spec
     parameter int unsigned NUM_KEY_SLOTS = 64
 );
 
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 4000000;
 
   `include "tb_sched_frame.svh"
 
@@ -28,6 +28,7 @@ module tb_sched_spec
 
   `include "tb_sched_models.svh"
   `include "tb_sched_tests.svh"
+  `include "tb_sched_grants.svh"
 
   // head index changes, as software reads them from Q_HEAD
   int head_moved_at[NUM_QUEUES];
@@ -94,9 +95,10 @@ module tb_sched_spec
     $display("case enable_toggle %0d: %0d errors", period, errors - errors_at_start);
   endtask
 
-  // The key of a descriptor that will be refused uses an estimate of zero (Scheduling section).
-  // Queue a heads with a refused Decaps-1024, queue b with a KeyGen-512, at nearly equal
-  // balances with b slightly ahead, so a's key is the larger and a's head goes first.
+  // The key of a descriptor that will be refused uses the refusal charge of 1,024 cycles as its
+  // estimate (Scheduling section). Queue a heads with a refused Decaps-1024, queue b with a
+  // KeyGen-512, at nearly equal balances with b slightly ahead, so a's key is the larger and a's
+  // head goes first.
   task automatic case_refused_key();
     int errors_at_start = errors;
     int first = 2 % NUM_QUEUES;
@@ -153,6 +155,11 @@ module tb_sched_spec
     rst_n = 1'b0;
     for (int period = 1; period <= 5; period++) case_enable_toggle(period);
     case_refused_key();
+    case_refused_flood();
+    case_disable_at_grant();
+    case_disable_at_handoff();
+    case_pass_weights();
+    case_paced_refill();
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS: %0d checks", checks);
     $finish;
