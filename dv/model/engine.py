@@ -4,7 +4,9 @@ Written from the interface specification: descriptors and completion records,
 status codes, the buffers each operation reads and writes, key slots with
 their ownership and bind generation, ring indices and the phase bit, and the
 error cases. Cycle counts and the scheduler's choice of queue are timing and
-are not predicted here; a caller gives the dispatch order.
+are not predicted here; a caller gives the dispatch order. The scheduler's
+charges, keys, first-job pass, refill condition and grant bound are given as
+functions, so that a test can judge a grant order it has observed.
 """
 
 import enum
@@ -528,6 +530,79 @@ ERROR_TABLE = (
     ("SLVERR or DECERR on the job's buffer read or write", Status.BUS_ERROR, "any", "runs"),
     ("queue disabled with a job in flight", Status.ABORTED, "any", "stops fetching"),
 )
+
+
+# scheduling rules (Scheduling section): charges, keys, passes, refills, bounds
+
+WEIGHT_LCM = 840
+REFUSE_CHARGE = 1024
+CYCLES_CHARGE_MAX = (1 << 20) - 1
+
+# idle-engine estimates E by operation, then parameter set; Decaps from a slot has its own row
+ESTIMATES = {
+    (Opcode.KEYGEN, False): (3000, 4300, 6000),
+    (Opcode.ENCAPS, False): (3700, 5300, 7400),
+    (Opcode.DECAPS, False): (5000, 7500, 10500),
+    (Opcode.DECAPS, True): (7000, 10200, 14000),
+}
+
+
+def estimate(desc):
+    """Estimate E charged when the descriptor is dispatched."""
+    from_slot = desc.key_slot and desc.opcode == Opcode.DECAPS
+    return ESTIMATES[(Opcode(desc.opcode), from_slot)][desc.pset]
+
+
+def key_estimate(desc, num_key_slots=64):
+    """Estimate in the key of a head on chip. A head that the fetch finds invalid is keyed with
+    the refusal charge; one that the slot check refuses later keeps its operation's estimate."""
+    if descriptor_problems(desc, num_key_slots):
+        return REFUSE_CHARGE
+    return estimate(desc)
+
+
+def grant_charge(desc, outcome, num_key_slots=64):
+    """Cycles charged for a grant: 'dispatch' charges E, 'refuse' and 'cancel' charge R."""
+    if outcome == "dispatch":
+        return estimate(desc)
+    if outcome in ("refuse", "cancel"):
+        return REFUSE_CHARGE
+    raise ValueError(outcome)
+
+
+def charge_units(cycles, weight):
+    """Balance units for a charge of `cycles` at weight `weight`."""
+    return cycles * (WEIGHT_LCM // weight)
+
+
+def correction_units(charged, cycles, weight):
+    """Balance change at a job's end: the estimate back, the measured count (capped) off."""
+    return (charged - min(cycles, CYCLES_CHARGE_MAX)) * (WEIGHT_LCM // weight)
+
+
+def key(balance, head_estimate, weight):
+    """Key of an eligible queue: its balance half-way through its head job."""
+    return balance - (head_estimate // 2) * (WEIGHT_LCM // weight)
+
+
+def pass_waiting(holder, contenders, key_weights):
+    """A pass holder counts as waiting unless a contender (eligible, or backlogged with no head on
+    chip) has a heavier key weight. key_weights maps a queue to the weight of its current key, or
+    for a queue with no head on chip to its register weight."""
+    return all(key_weights[other] <= key_weights[holder] for other in contenders if other != holder)
+
+
+def refill_due(eligible, in_debt, waiting):
+    """A refill is due when a queue is eligible and every eligible queue other than a waiting pass
+    holder is in debt."""
+    return bool(eligible) and all(queue in in_debt for queue in eligible if queue not in waiting)
+
+
+def grant_bound(estimate_q, overrun_q, key_estimate_j, weight_q, weight_j):
+    """Most grants of queue j between two dispatches of a backlogged queue q, counting grants made
+    while q is eligible and considered, for a j considered at q's grant."""
+    numerator = 2 * (estimate_q + overrun_q) * weight_j + weight_q * (key_estimate_j - REFUSE_CHARGE)
+    return numerator // (2 * weight_q * REFUSE_CHARGE) + 2
 
 
 # one queue, jobs in dispatch order
