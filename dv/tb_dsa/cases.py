@@ -187,7 +187,7 @@ class Bench:
         """Program, start and check one job against the model.
 
         during(bench, job, outcome) adds commands while the job runs and may return
-        the expected (status, detail, iterations range, reads, writes); pair and
+        the expected (status, detail, iterations range, reads, writes[, DRBG words range]); pair and
         m_prime let the testbench verify the sigma it finds in memory. A hedged
         job gets four DRBG words, and must take all of them unless leftover is
         set, because a word on offer cannot be withdrawn for the next job.
@@ -248,8 +248,10 @@ class Bench:
         if during is not None:
             changed = during(self, job, outcome)
             if changed:
-                status, detail, iterations, reads, writes = changed
+                status, detail, iterations, reads, writes = changed[:5]
                 drbg_range = (0, dsa_engine.DRBG_WORDS) if job.hedged else (0, 0)
+                if len(changed) > 5:
+                    drbg_range = changed[5]
         if drbg and drbg_range[0] != len(drbg) and not leftover:
             raise ValueError(f"job {number} may leave DRBG words on offer; make it deterministic")
         self.s.cmd("wait_done", self.timeout(job, outcome))
@@ -951,53 +953,56 @@ def reset_sigma(b):
 # constant time and budgets
 
 
+def two_counts(params, sk, limit=300):
+    """The first two 4-byte messages whose deterministic signatures take different iteration counts."""
+    counts = {}
+    for index in range(limit):
+        message = index.to_bytes(4, "little")
+        result = mldsa.sign_internal(params, sk, mldsa.pure_message(message), bytes(mldsa.RND_BYTES),
+                                     ball_bytes=dsa_engine.BALL_BYTES)
+        counts.setdefault(result.iterations, message)
+        if len(counts) == 2:
+            break
+    return sorted(counts.items())
+
+
 def constant_time(b, size):
-    """Every searched case of one parameter set on one layout. Jobs of keys that share rho lie on one
-    line of CYCLES over ITERATIONS; lines of different rho share their fixed part."""
+    """Every searched case of one parameter set on one layout, with jobs of equal public inputs
+    otherwise. Jobs of keys that share rho lie on one line of CYCLES over ITERATIONS, whichever check
+    rejected their iterations; lines of different rho share their fixed part (setup, sigma write
+    and scrub). One key keeps the rho, K and tr of the searched KeyGen key with s1, s2 and t0 of
+    another, so that only secrets differ."""
     b.init()
     cases = search_cases()[size]
     params = mldsa.PARAMETER_SETS[size]
     layout = dict(sk_addr=b.place(params.sk_bytes), msg_addr=b.place(4), ctx_addr=b.place(0),
                   sig_addr=b.place(params.sig_bytes), stream=0x3C)
     by_rho = {}
-    first_label = {}
     for name, case in cases.items():
         sk, pair = case_key(case)
         job, m_prime = b.pure_job(size, sk, bytes.fromhex(case["message"]), **layout)
-        label = f"{name}"
-        outcome = b.run(job, pair=pair, m_prime=m_prime, label=label)
+        outcome = b.run(job, pair=pair, m_prime=m_prime, label=name)
         assert outcome.iterations == case["iterations"]
-        by_rho.setdefault(sk[:32], []).append((label, case["iterations"]))
-        if case["iterations"] == 1:
-            first_label[sk[:32]] = label
-    # a second rho gets a line of its own from the model's first messages with different counts
-    for rho, jobs in list(by_rho.items()):
-        if len({n for _, n in jobs}) < 2:
-            by_rho.pop(rho)
-    xi = seed_bytes(f"ct{size}")
-    pair = key_pair(size, xi)
-    counts = {}
-    for index in range(200):
-        message = index.to_bytes(4, "little")
-        result = mldsa.sign_internal(params, pair.sk, mldsa.pure_message(message), bytes(32),
-                                     ball_bytes=dsa_engine.BALL_BYTES)
-        counts.setdefault(result.iterations, message)
-        if len(counts) >= 2 and 1 in counts:
-            break
-    other = []
-    for n, message in sorted(counts.items())[:3]:
-        job, m_prime = b.pure_job(size, pair, message, **layout)
-        b.run(job, pair=pair, m_prime=m_prime, label=f"other_{n}")
-        other.append(f"other_{n}")
+        by_rho.setdefault(sk[:32], []).append((name, case["iterations"]))
+
+    # the same rho with other secrets, and another key altogether
+    searched = key_pair(size, bytes.fromhex(cases["first_iteration_accept"]["xi"]))
+    other = key_pair(size, seed_bytes(f"ct{size}"))
+    for name, sk, pair in (("secrets", searched.sk[:128] + other.sk[128:], None), ("other", other.sk, other)):
+        for n, message in two_counts(params, sk):
+            job, m_prime = b.pure_job(size, sk, message, **layout)
+            b.run(job, pair=pair, m_prime=m_prime, label=f"{name}_{n}")
+            by_rho.setdefault(sk[:32], []).append((f"{name}_{n}", n))
+
     lines = []
     for number, jobs in enumerate(by_rho.values()):
+        if len({n for _, n in jobs}) < 2:
+            b.s.cmd("ct_equal", *[label for label, _ in jobs])
+            continue
         b.s.cmd("ct_line", f"rho{number}", *[label for label, _ in jobs])
         lines.append(f"rho{number}")
-    b.s.cmd("ct_line", "other", *other)
-    b.s.cmd("ct_same_fixed", *lines, "other")
-    if lines:
-        b.s.cmd("budget", ITERATION_BUDGET[size], SETUP_BUDGET[size], lines[0],
-                next(label for label, _ in list(by_rho.values())[0]))
+    b.s.cmd("ct_same_fixed", *lines)
+    b.s.cmd("budget", ITERATION_BUDGET[size], SETUP_BUDGET[size], lines[0], by_rho[searched.sk[:32]][0][0])
 
 
 @test
@@ -1081,7 +1086,7 @@ def random_test(b, seed):
                     bench.s.cmd("wait_event", "aw", 1, 10 ** 6)
                     bench.s.cmd("wait", delay)
                     bench.s.cmd("abort")
-                    return Status.ABORTED, 0, (outcome.iterations,) * 2, "exact", "subset"
+                    return Status.ABORTED, 0, (outcome.iterations,) * 2, "exact", "subset", outcome.drbg_words
                 bench.s.cmd("wait_event", "ar", 1, 10 ** 5)
                 bench.s.cmd("wait", delay)
                 bench.s.cmd("abort")
