@@ -24,7 +24,13 @@ Tests
      - 15 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad)
    * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
      - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
-     - 71, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 9 others run builds at the ends of the parameter ranges
+     - 76, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 11 others run builds at the ends of the parameter ranges
+
+The register driver of the top-level testbench can hold an access until the cycle before a chosen one, so that its handshakes land in that cycle, and the test fails when they do not. These tests use it, or place buffers at the top of the address space:
+
+- ``top.reg_same_cycle`` (and ``reg_same_cycle_q4``) takes a read and a write of one register in the same cycle, on ``Q_IRQ_ENABLE``, ``Q_DOORBELL``, ``Q_IRQ_STATUS``, ``P_QUANTUM`` and ``P_WEIGHT``, and the read must return the value from before the write.
+- ``top.irq_w1c_meet`` measures at the ports the delays from a record's write address to its response, from the response to the rise of ``irq`` and from a clear of ``Q_IRQ_STATUS`` to its fall, then clears ``DONE`` one cycle before, in and one cycle after the cycle in which a record's OKAY sets it, with the bit set or clear beforehand, and checks the bit and the level of ``irq`` in each cycle.
+- ``top.buffer_wrap`` (and ``buffer_wrap_w64``) runs an Encaps-768 whose c output starts 48 bytes below 2^40 and one whose ek input starts 80 bytes below it, and checks the outputs against the model and that the bursts cover each buffer, the input exactly once, with one burst ending at 2^40 - 1 and the next starting at zero.
 
 The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
 
