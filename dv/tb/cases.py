@@ -2893,5 +2893,107 @@ TESTS.update({
 })
 
 
+# many queues post only refused descriptors beside one backlogged Encaps queue
+FLOOD_QUEUE = 0
+FLOOD_JOBS = 24
+FLOOD_LAPS = 2
+# a fast memory, so that some refusing queue is eligible at nearly every grant
+FLOOD_TIMING = (8, 12, 100, 100, 100, 100, 100, 100, 100)
+
+
+def flood_refused(queue, kind):
+    """The one descriptor that fills queue's ring: invalid at the fetch (keyed with the refusal
+    charge), or a Decaps-768 from a slot or KeyGen-512 to a slot that the queue does not own."""
+    params = engine.PSET_PARAMS[Pset.ML_KEM_768]
+    a0, a1, a2 = buffer_addresses(queue, 0, params)
+    tag = 0xF100 + queue
+    if kind == 0:
+        return Descriptor(Opcode.ENCAPS, Pset.ML_KEM_768, tag=tag, addr0=a0 + 8, addr1=a1, addr2=a2)
+    if kind == 1:
+        return Descriptor(Opcode.DECAPS, Pset.ML_KEM_768, key_slot=True, slot=NUM_KEY_SLOTS - 1, tag=tag,
+                          addr0=a0, addr1=a1, addr2=a2)
+    return Descriptor(Opcode.KEYGEN, Pset.ML_KEM_512, key_slot=True, slot=NUM_KEY_SLOTS - 2, tag=tag,
+                      addr0=a0, addr1=a1, addr2=a2)
+
+
+def test_refused_flood(s, test):
+    """Up to twelve queues of weight 1 post only refused descriptors and refill their rings before
+    they run dry, beside one queue of weight 2 backlogged with Encaps-768 jobs. Every refused grant
+    is charged the refusal charge, so the Encaps queue's jobs keep starting: the trace checker
+    counts each other queue's refusals between two starts of an Encaps job and holds them to the
+    grant bound of the Scheduling section, and checks every record. No ring runs empty, so no
+    first-job pass puts the grants in rotation."""
+    start(s, test, FLOOD_TIMING, interleave=False)
+    memory = engine.Memory()
+    keystore = engine.KeyStore(NUM_KEY_SLOTS, NUM_QUEUES)
+    ek, _ = keygen_pair(768, "fixed")
+    m_words = drbg_for(test, 4)
+    s.cmd("drbg_load", 4 * FLOOD_JOBS, s.word_file("drbg", m_words * FLOOD_JOBS))
+    refusers = [queue for queue in range(NUM_QUEUES) if queue != FLOOD_QUEUE][:12]
+    plan = dict(queue=FLOOD_QUEUE, estimate=engine.ESTIMATES[(Opcode.ENCAPS, False)][Pset.ML_KEM_768],
+                weights={}, rings={}, jobs=[], refusers={})
+    weights = {FLOOD_QUEUE: 2}
+    for queue in refusers:
+        weights[queue] = 1
+    for queue, weight in weights.items():
+        s.wr("p", 0, "P_WEIGHT", weight, arg=queue, prot="priv")
+    plan["weights"] = weights
+
+    ring = ring_for(FLOOD_QUEUE, 5)
+    setup_queue(s, FLOOD_QUEUE, ring)
+    plan["rings"][FLOOD_QUEUE] = (ring.log2, ring.cpl_base)
+    params = engine.PSET_PARAMS[Pset.ML_KEM_768]
+    for index in range(FLOOD_JOBS):
+        a0, a1, a2 = buffer_addresses(FLOOD_QUEUE, index, params)
+        desc = Descriptor(Opcode.ENCAPS, Pset.ML_KEM_768, tag=0xF000 + index, addr0=a0, addr1=a1, addr2=a2)
+        place_descriptor(s, ring, index, desc)
+        s.cmd("load", f"{a0:x}", f"{len(ek):x}", s.byte_file(f"ek{index}", ek))
+        declare_buffers(s, Job(FLOOD_QUEUE, index, desc, index))
+        plan["jobs"].append(dict(index=index, tag=desc.tag, addr0=a0))
+
+    refuser_log2 = 8
+    for number, queue in enumerate(refusers):
+        kind = number % 3
+        desc = flood_refused(queue, kind)
+        status = engine.refusal(desc, queue, keystore, NUM_KEY_SLOTS)
+        assert status is not None
+        ring_j = ring_for(queue, refuser_log2)
+        setup_queue(s, queue, ring_j)
+        image = s.byte_file(f"q{queue}_refused", desc.encode())
+        for entry in range(1 << refuser_log2):
+            s.cmd("load", f"{ring_j.desc_address(entry):x}", "40", image)
+        plan["rings"][queue] = (ring_j.log2, ring_j.cpl_base)
+        plan["refusers"][queue] = dict(tag=desc.tag, status=int(status),
+                                       key_estimate=engine.key_estimate(desc, NUM_KEY_SLOTS))
+
+    (s.outdir / "flood.json").write_text(json.dumps(plan, indent=1))
+    s.cmd("trace", "trace.txt")
+    for queue in refusers:
+        s.wr("q", queue, "Q_DOORBELL", 1 << refuser_log2)
+    s.wr("q", FLOOD_QUEUE, "Q_DOORBELL", FLOOD_JOBS)
+    # each ring is refilled half a ring at a time, so that it never runs dry while the flood lasts
+    half = 1 << (refuser_log2 - 1)
+    for lap in range(1, FLOOD_LAPS + 1):
+        for queue in refusers:
+            s.cmd("wait_ok", queue, lap * half, 400000)
+            s.wr("q", queue, "Q_DOORBELL", ((lap + 2) * half) & ((2 << refuser_log2) - 1))
+    s.cmd("wait_ok", FLOOD_QUEUE, FLOOD_JOBS, 2000000)
+    for queue in refusers:
+        s.cmd("wait_ok", queue, (FLOOD_LAPS + 2) * half, 400000)
+    s.cmd("check_trace", "python3", "dv/tb/grantcheck.py")
+    key, c = mlkem.encaps_internal(params, ek, engine.drbg_bytes(m_words))
+    c_file = s.byte_file("c", c)
+    key_file = s.byte_file("K", key)
+    for job in plan["jobs"]:
+        a0, a1, a2 = buffer_addresses(FLOOD_QUEUE, job["index"], params)
+        s.cmd("check_mem", f"{a1:x}", f"{len(c):x}", c_file)
+        s.cmd("check_mem", f"{a2:x}", "20", key_file)
+
+
+TESTS.update({
+    "refused_flood": test_refused_flood,
+})
+
+
 if __name__ == "__main__":
     sys.exit(main())
