@@ -219,6 +219,43 @@ Before the release the most recently changed control logic (the scheduler, the s
      - Every checker disables on the sampled reset and every check of a change from the previous edge also needs the reset high at that edge.
      - ``top.random_wide_1`` and the other wide seeds with a one-edge reset, ``unit.keccak`` (one-edge reset while an output beat waits)
 
+Review of the charge for grants that start no job
+-------------------------------------------------
+
+A refused descriptor was charged nothing and a grant cancelled by a disable cost its queue nothing, so queues that posted only refused descriptors, or disabled themselves at their grants, could hold back a backlogged queue. A paced weight-1 queue among weight-8 queues also took about 21 times its weighted share through its first-job pass. The proposed rule charged such grants 1,024 cycles, keyed a head found invalid with that charge, let a pass count as waiting only while no heavier queue contended, and stated a bound on the grants of other queues. One reviewer, who had only the requirements, the Scheduling section and the proposed rule, worked cases through it by hand. The rows are the reviewer's findings with the fixes that the design and the specification now carry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Four queues of weight 1 each post one Encaps-768 whenever they are idle, beside one backlogged queue in debt, with two contexts. At every job end a paced queue is a waiting pass holder, so no refill was made, and the rotation skipped the backlogged queue because it was in debt. It was never granted while the paced tenants kept posting. The fault predates the proposal.
+     - high
+     - The refill no longer waits for pass holders. When every eligible queue other than a waiting pass holder is in debt, every balance gains one quantum, together with the rotation grant while a pass holder waits, so the backlogged queue leaves its debt and takes its turn.
+     - ``unit.sched_spec`` (``paced_refill``: four paced queues beside a backlogged one, at most ceil(E / ``P_QUANTUM``) + 2 jobs of one paced queue between two of its dispatches), ``unit.sched`` (start bound), ``top.start_bound``, ``top.start_bound_debt``, ``make formal`` (``sched_start``)
+   * - 34
+     - A paced weight-1 queue whose pass does not wait, because weight-8 queues contend, still stopped every refill while it was eligible. A weight-8 queue that went idle over that time was not capped by refills and came back several jobs ahead of the others, so idle time was paid for, and one long correction could take the other balances toward their lowest value.
+     - medium
+     - Covered by the fix of row 33. A holder that does not wait is treated like any queue for refills.
+     - ``unit.fairness`` (paced weight-1 queue among 15 backlogged weight-8 queues: 0.78% of the cycles against a weighted share of 0.83%, checked against the weighted share plus one job), ``unit.sched_spec`` (``pass_weights``), the scheduler checker's ``a_refill_in_debt``
+   * - 35
+     - The proposed bound, ceil(E_q / R) + 2 grants of another queue between two dispatches of q, does not hold. Heads refused by the slot check keep their operation's estimate in the key and gave 21 grants (22 with the pass-over) against 16 for E_q = 14,000. A correction of q's job between the dispatches widened the gap. A q held back by ``FENCE`` or a slot hold let a refusing queue take about 123 grants, and a queue not considered at q's grant keeps its key's lead.
+     - medium
+     - The specification states the corrected bound, floor(((E_q + D_q) * w_j / w_q + (X_j - R) / 2) / R) + 2, for grants made while q is eligible and considered, to a queue considered at q's grant, and says that a queue whose heads are held back is not protected by it.
+     - ``unit.sched_spec`` (``refused_flood``: twelve refusing queues with all three key estimates, equal and unequal weights, every window between two dispatches of q against the bound; ``disable_at_grant``), ``top.refused_flood``
+   * - 36
+     - Three readings were open. The waiting rule did not say which weight it compares, so a weight change while a contender's head is on chip could switch a holder between rotation and key order. "Whose head is being fetched" was not defined and could differ between model and design in the cycles before a read is issued. The cancel charge named no weight, and a disable in the cycle of the hand-off had no stated outcome.
+     - low
+     - The waiting rule compares key weights, the weight taken at each head's fetch or ``P_WEIGHT`` for a queue with no head on chip, and its contenders are the queues that are eligible or backlogged with no head on chip, on the rotation's view of two cycles before. Refusal and cancel charges use the weight of the head's key. A disable that reaches the scheduler in the hand-off cycle cancels the grant, which is charged R.
+     - The scheduler checker's ``a_rotation_mode`` and ``a_refuse_charge``, which compute the key weights from the fetches, ``unit.sched_spec`` (``disable_at_handoff``: a weight change after the fetch, then a disable in the hand-off cycle). No test changes a weight while a pass holder waits.
+
+Two further cases were found by the unit tests of this change, not by the review. A pass holder that disabled itself at each of its grants was picked again at once, because a cancelled grant leaves the pointer in place and kept the pass, so the rotation served nobody else (``unit.sched_spec``, ``disable_at_grant``). A pass now outlives one cancelled grant and is used by a second. The bound of row 35 does not cover grants made in rotation, which ignore the keys. Queues whose rings ran dry and were refilled received passes, and took up to 32 grants between two dispatches of q against a bound of 26 in an early version of ``top.refused_flood``. The specification now limits the bound to grants made while no pass holder waits, and the test keeps its rings from running dry. Neither change was reviewed.
+
 ML-DSA signing engine
 ---------------------
 
