@@ -254,7 +254,7 @@ A refused descriptor was charged nothing and a grant cancelled by a disable cost
      - The waiting rule compares key weights, the weight taken at each head's fetch or ``P_WEIGHT`` for a queue with no head on chip, and its contenders are the queues that are eligible or backlogged with no head on chip, on the rotation's view of two cycles before. Refusal and cancel charges use the weight of the head's key. A disable that reaches the scheduler in the hand-off cycle cancels the grant, which is charged R.
      - The scheduler checker's ``a_rotation_mode`` and ``a_refuse_charge``, which compute the key weights from the fetches, ``unit.sched_spec`` (``disable_at_handoff``: a weight change after the fetch, then a disable in the hand-off cycle). No test changes a weight while a pass holder waits.
 
-Two further cases were found by the unit tests of this change, not by the review. A pass holder that disabled itself at each of its grants was picked again at once, because a cancelled grant leaves the pointer in place and kept the pass, so the rotation served nobody else (``unit.sched_spec``, ``disable_at_grant``). A pass now outlives one cancelled grant and is used by a second. The bound of row 35 does not cover grants made in rotation, which ignore the keys. Queues whose rings ran dry and were refilled received passes, and took up to 32 grants between two dispatches of q against a bound of 26 in an early version of ``top.refused_flood``. The specification now limits the bound to grants made while no pass holder waits, and the test keeps its rings from running dry. Neither change was reviewed.
+Two further cases were found by the unit tests of this change, not by the review. A pass holder that disabled itself at each of its grants was picked again at once, because a cancelled grant leaves the pointer in place and kept the pass, so the rotation served nobody else (``unit.sched_spec``, ``disable_at_grant``). A pass now outlives one cancelled grant and is used by a second. The bound of row 35 does not cover grants made in rotation, which ignore the keys. Queues whose rings ran dry and were refilled received passes, and in an early version of ``top.refused_flood`` one took 32 grants between two dispatches of q against a bound of 26. The specification now limits the bound to a window opened by a grant of q by key and to grants made while no pass holder waits, and the test keeps its rings from running dry. Neither change was reviewed.
 
 ML-DSA signing engine
 ---------------------

@@ -231,11 +231,11 @@ key slot
 
 Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, except that a balance above the new cap of 840 * ``P_QUANTUM`` is lowered to it at once. A change of a weight applies from the next charge and the next head fetch of the queue. With equal weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance, and with unequal weights the same holds while no contender has a heavier key weight. A queue that posts one descriptor each time it is idle therefore gets a pass for every job. Beside heavier contenders its pass does not wait and its debt holds it back.
 
-Grants that start no job are bounded by the keys. Take a queue q whose heads are jobs with estimate E_q and two consecutive dispatches of q. Count the grants to another queue j between them that are made while q is eligible and considered and no pass holder waits, for a j that was considered at q's grant. Their number N_j is at most::
+Grants that start no job are bounded by the keys. Take a queue q whose heads are jobs with estimate E_q and two consecutive dispatches of q, the first of them granted by key. Count the grants to another queue j between them that are made while q is eligible and considered and no pass holder waits, for a j that was considered at q's grant. Their number N_j is at most::
 
     N_j <= floor( ((E_q + D_q) * w_j / w_q + (X_j - R) / 2) / R ) + 2
 
-where X_j is the estimate in j's key at q's grant (R for a head found invalid, the operation's estimate for a head that the slot check refuses, at most 14,000) and D_q = max(0, ``CYCLES`` - E_q) of a job of q that ends between the two dispatches, at most 2^20 - 1 - E_q. The weights are those of the two queues' keys. Grants made while q is not eligible are not counted, so a queue whose heads are held back (``FENCE``, a slot hold, or two descriptors without a record) is not protected by the bound. For a j that was not considered at q's grant, its key's lead over q's at that grant must be added. Grants made in rotation follow the start bound instead.
+where X_j is the estimate in j's key at q's grant (R for a head found invalid, the operation's estimate for a head that the slot check refuses, at most 14,000) and D_q = max(0, ``CYCLES`` - E_q) of a job of q that ends between the two dispatches, at most 2^20 - 1 - E_q. The weights are those of the two queues' keys. Grants made while q is not eligible are not counted, so a queue whose heads are held back (``FENCE``, a slot hold, or two descriptors without a record) is not protected by the bound. For a j that was not considered at q's grant, its key's lead over q's at that grant must be added. Grants made in rotation set the keys aside and follow the start bound instead.
 
 Fairness is measured on the records. Take the completed jobs of all queues in record-write order and, for every window of 1,000 consecutive records, the sum S_q of ``CYCLES`` over queue q's records in the window and S the sum over all queues. A queue's share is S_q / S and its weighted share is w_q divided by the sum of the weights of the queues that are backlogged throughout the window. The error of a queue in a window is the absolute difference of the two shares divided by the weighted share, and the requirement is an error of at most 5% for every queue and window.
 
