@@ -18,7 +18,6 @@ Missed targets
 --------------
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
-- A weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues, takes 17.3% of the engine cycles against a weighted share of 0.83% (``make test``, test ``unit.fairness``). Its first-job pass starts each of its jobs whatever its balance, after at most one job of each queue out of debt, so the debt of its earlier jobs never holds it back. The window measurement of the requirement does not cover this queue, which is not backlogged throughout, but the design review's case of the paced weight-1 queue is not met.
 - Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 13.28% for weight 1 and 6.37% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.25% or less.
 
 Not yet built
@@ -32,13 +31,15 @@ Weaknesses
 - The wiring between the units, in ``dpq_top`` and ``dpq_seq``, is synthesized (``make synth``) but not laid out. The whole design is past the 40,000 cells that one layout run may take, so ``make pnr`` lays out each unit on its own, the sequencer as its context, seed store, stream router and issue logic.
 - ``make test`` measures fairness only at the scheduler's unit testbench, with modelled job lengths taken from the top-level latency tests. The whole engine is measured by ``make perf``, which runs outside CI, with one weight arrangement, one memory timing and one seed. The top-level scoreboard checks each record's ``CYCLES`` only against the time from its descriptor fetch to its record, not exactly.
 - The constant-time tests run one job at a time with one memory timing (100 cycles, no DRBG stalls). The KeyGen and Encaps comparisons over different seeds use seeds whose every matrix entry takes three SHAKE128 blocks, and no two seeds with a four-block entry were compared.
-- A queue that posts one job each time it is idle gets a first-job pass for every job, as the equal-weight start bound requires, so its debt never holds it back (see the missed targets). Several such queues keep the scheduler in rotation most of the time, where a backlogged queue gets one turn for each of their jobs whatever the weights. This rests on reasoning, not on a test.
+- At equal weights a queue that posts one job each time it is idle gets a first-job pass for every job, as the start bound requires, so its debt never holds it back. Several such queues keep the scheduler in rotation most of the time. A backlogged queue beside them gains one quantum with each rotation grant and takes its turn once out of debt, so it gets about one job for every ceil(E / ``P_QUANTUM``) of theirs, far below an equal share. In ``unit.sched_spec`` (``paced_refill``, four paced Encaps-768 queues and one backlogged, ``make test``) the backlogged queue was dispatched 12 times in 400,000 cycles, with at most 3 jobs of one paced queue between two of its dispatches.
 - While a first-job pass holder waits, the scheduler waits for its head fetch when its turn comes, so a context can stay idle for the rest of a slow descriptor fetch.
 - One test changes a queue's weight while one of its jobs runs (``top.weight_running``, 8 to 1 during one long job), and it sees the correction with the weight of the dispatch only through the grant order that follows. A scheduler that left the correction out altogether would pass it, because the dispatch charge alone gives the same order there. No test drives a balance to its lowest value.
 - The model's rule for a ring-size change (``QueueModel.resize``) and the test ``top.ring_resize`` were written with the RTL fix for that change, from the specification's rule but not independently of the RTL, unlike the rest of the model and the tests.
 - No proof changes a ring size. The completion-order and start-bound proofs hold ring sizes fixed, so the wrap of the producer, head and completion indices after a ``Q_RING_LOG2`` write rests on ``top.ring_resize`` (one queue, no other traffic) and on the checkers' ``a_doorbell_in_ring``, ``a_head_in_ring``, ``a_job_index_in_ring``, ``index_in_ring`` and ``in_index``. The random test never changes a ring size.
-- A descriptor that will be refused is keyed with an estimate of zero and charged nothing, as the Scheduling section gives, so a queue whose heads are all refused keeps its balance and with it the largest key. Enough such queues, each limited only by its own record writes, could take every grant and hold back a backlogged queue that has no first-job pass. This rests on reasoning, and no test posts refused descriptors from many queues.
-- A grant cancelled because its queue was disabled before dispatch takes the grant's own cycles and one latency of the key tree (7 cycles or more with 16 queues), and the queue's next head needs a new descriptor fetch of 8 beats. Queues disabled in exactly those cycles, with their fetches arriving back to back, could keep the scheduler from dispatching for as long as they keep it up. This rests on reasoning, and no test times disables to grants. ``unit.sched_spec`` flips one queue's enable every 1 to 5 cycles without regard to the grants.
+- The grant bound of the Scheduling section covers only grants made by key. While a pass holder waits, the rotation sets the keys aside, so queues that let their rings run dry and refill them get a pass each time and can take more grants between two dispatches of a backlogged queue than the bound gives. ``top.refused_flood`` keeps its rings from running dry for this reason.
+- The refused-descriptor tests reach the grant bound exactly: ``unit.sched_spec`` (``refused_flood``) saw 7 grants against a bound of 7 at equal weights and 10 against 10 at unequal weights, and ``top.refused_flood`` 5 against 5. ``top.refused_flood`` counts a grant by the write address of its record and a dispatch by the job's first read of ek, and cannot see whether the Encaps queue was eligible, so it counts every refusal between two starts. A few cycles more between a grant and its record could move one refusal into the next window.
+- A first-job pass outlives one cancelled grant and is used by a second, so that a queue that disables itself at each of its grants cannot hold the rotation. A queue disabled twice in the window between a grant and its hand-off loses its pass and waits by its key, without the start bound. This rule was added after the review of the refusal charge and was not reviewed.
+- In simulation the start-bound checker (``dpq_sched_start_chk``) judges only waits during which every weight is equal. The start bound at unequal weights for a queue that no contender outweighs rests on ``unit.sched_spec`` (``pass_weights``, one newcomer of weight 8 among queues of weights 1 to 4), and no test changes a weight while a pass holder waits.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.
 - The scratchpad's layout can need ``syn/route_repair.tcl``, which reroutes the nets that the router leaves with violations. The register-file abstract ends its signal pins 24 nm short of its own metal 4 power straps, and puts 52 of its 210 level with the end of one, under the 40 nm end-to-end spacing of metal 4, so each run depends on the router finding a clean way into those pins. In the run shown in Implementation, Results, the router ended clean and the repair found nothing to do, while an earlier run left violations on four nets, which one repair round cleared.
 - The DMA read engine's layout rests on the router's last rounds in the same way. With its register files placed by hand, seven runs closed: ``make pnr-dpq_dma_rd``, the same with another router seed, the RTL from before its last reset term with two router seeds, and trials at 38%, 41% and 43% utilization (the last with 0.62 placement density). In every one the router still had 99 to 312 violations from its third to its fifth iteration, nearly all at the register-file pins in the one run that was examined, before the count fell to zero. The trial at 38% needed one round of ``syn/route_repair.tcl`` for three violations, and the others needed none. The repair does not mend a run that ends with hundreds of violations, and how near a run comes to that is not known.
