@@ -36,6 +36,39 @@ The file list of each unit testbench holds the bound checkers of the units it co
 
 The checkers judge each clock edge by the reset that the registers sample at it. A disable clause is evaluated on the current value of its expression, and after the edge at which the testbench raises ``rst_n`` that value is already high, so a reset of one edge would not disable the assertions of its own edge. Every assertion and cover property of ``rtl/*_chk.sv`` and ``dv/formal/*_chk.sv`` is therefore disabled on ``!$sampled(rst_n)``. One that detects a change from the previous edge (``$rose``, ``$fell``, or a value against its ``$past``) also requires ``$past(rst_n)``, because the reset itself moves the state. A reset of one edge is thus checked as a longer one is, and the first edge after it is checked. ``unit.keccak`` resets the Keccak unit for one edge while an output beat waits for ready, followed by a command in the first cycle after it.
 
+Scheduling rules
+~~~~~~~~~~~~~~~~
+
+``unit.sched_spec`` checks the rules of the Scheduling section for grants that start no job, for the first-job pass and for refills, each case against the section's own numbers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Check
+   * - ``refused_flood``
+     - twelve queues post only refused descriptors (invalid ones and Decaps-768 and KeyGen-512 slot refusals) and keep their rings full beside a queue backlogged with Encaps-768 jobs of 4,800 to 6,200 cycles, with a memory of 4 to 8 cycles, at equal weights and then at weights 1 to 3
+     - in every window between two dispatches of the Encaps queue, each other queue's grants made while the Encaps queue is eligible and considered, for a queue considered at its grant, against the grant bound, and at least 40 dispatches of the Encaps queue in 150,000 cycles
+   * - ``disable_at_grant``
+     - six queues each with one Encaps-512 descriptor, disabled for one cycle at each of their grants, then at each hand-off, beside a backlogged Encaps-768 queue
+     - the grant bound with the attackers' estimate in their keys, at least 15 dispatches of the Encaps queue and 50 cancelled grants, and no attacker job started
+   * - ``disable_at_handoff``
+     - one queue of weight 3 whose weight changes to 5 after its head is fetched, disabled in the hand-off cycle
+     - no job, ``Q_HEAD`` unchanged, the balance lower by exactly 1,024 * 840/3, the pass kept, and the job run once enabled again
+   * - ``pass_weights``
+     - a newcomer in debt, of weight 8 among six backlogged queues of weights 1 to 4, then of weight 1 among three of weight 8
+     - the heaviest newcomer starts after at most one job of each other queue, and the light one only after some queue has started two or more
+   * - ``paced_refill``
+     - four weight-1 queues post one Encaps-768 after each record and 1,000 cycles, beside one backlogged queue of weight 1, with a 100-cycle memory
+     - the backlogged queue is dispatched at least five times in 400,000 cycles, with at most ceil(E / ``P_QUANTUM``) + 2 jobs of one paced queue between two of its dispatches
+
+The scheduler checker (``dpq_sched_chk``) computes each key weight from the head fetches and asserts the waiting rule of the pass (``a_rotation_mode``), the refill condition and its pairing with the rotation grant (``a_refill_in_debt``, ``a_refill_with_rotation``), one charge for every outcome of a grant (``a_charge_each_outcome``), and the refusal charge at the weight of the head's key (``a_refuse_charge``). The keys it checks use the refusal charge for a head found invalid. ``unit.fairness`` also runs a weight-1 queue that posts one descriptor each time it is idle among 15 backlogged weight-8 queues, and fails when its cycles exceed its weighted share of the cycles by more than the longest job of the mix.
+
+``top.refused_flood`` runs the flood at the top level: twelve queues of weight 1 with rings of 256 refused descriptors that the script refills before they run dry, beside 24 Encaps-768 jobs of weight 2, with an 8 to 12-cycle memory. The run is traced and ``dv/tb/grantcheck.py`` checks every record (address, index, phase, tag, status, and ``CYCLES`` zero for a refusal) and counts each queue's refusals, by the write addresses of their records, between two starts of an Encaps job, taken at its first read of ek. Each count is held to the grant bound from the model, with the overrun of any Encaps record in the window. The outputs of every Encaps job are checked against the model.
+
+The same cases fail with the scheduler RTL from before the refusal charge. There ``refused_flood`` and ``disable_at_grant`` dispatched the Encaps queue once and ``paced_refill`` never, ``disable_at_handoff`` saw no charge, ``pass_weights`` started the light newcomer in debt within one job of each other queue, and ``top.refused_flood`` counted 295 refusals of one queue between two Encaps starts. These runs were made on a copy of the tree and are not part of any target.
+
 Lint
 ----
 
@@ -227,7 +260,7 @@ The key store proof makes the seed RAM macros cut points. A harness register per
 
 The completion unit proof assumes what the scheduler and the write engine guarantee. Records are held stable until taken, name a queue of the build and an index within its ring, and never repeat the queue and index of a record that the unit still holds. Write responses come in order, one for each write. A restart comes only while the queue has no record pending. Ring sizes and bases stay fixed, because the register file changes them only while the queue is idle, so the wrap of the completion index to a new ring size is not proved. The harness also asserts that every completion index lies within its ring. At four queues the unit never has more than four records selected, so its full in-flight FIFO is never reached in the proof.
 
-The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The key tree's output is left free, so it may name any queue when the scheduler decides, including one that is no longer eligible. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed.
+The scheduler proof counts, for every queue from the doorbell that makes it backlogged, the jobs handed to a context and the head moves of each other queue until the queue's own head moves. The descriptor fetch, the deficit counters, the output of the key tree and the held-descriptor RAM are cut points, so the bound holds for any balances and so for any weights, and for any fetch that completes only for a queue with a descriptor posted and without an error. The key tree's output is left free, so it may name any queue when the scheduler decides, including one that is no longer eligible. The register file takes one write a cycle, contexts are handed back only after a job ends, every key check is answered once, and each queue's completion index moves by one for each record handed over. Software never takes back a posted descriptor, as the register file refuses a doorbell write that would. Descriptor fetch errors and record write errors, and so halts and restarts, are left out, and ring sizes and bases stay fixed. With equal weights every key weight is equal, and the harness asserts it, so no pass holder is outweighed. In simulation the start checker judges only waits during which every weight is equal.
 
 The scratchpad proofs make the RAM macros cut points. One partition is given a secret value, a nonzero constant that no writer puts into the other partition, and a macro of the other partition may return any value but that one. The proofs show that no write into the other partition's banks carries the secret, so the assumption holds for the real macros from reset, given that their power-up contents do not hold the secret either. Between a request and its response, every lane is held in one place at most (its bank's read queue, a return register or the response buffer) and carries its request's partition, and the proof keeps this as an invariant. The clients keep the rules of the stream port (the lanes of one request in distinct banks, slots below 24), and the polynomial unit uses rows within the banks. Reset, scrubs and locks are unconstrained. The checker ``dpq_spad_iso_chk`` states the same isolation for simulation by the route of each lane, where every granted stream read or write serves a request that names the bank's partition and every returned lane was read from its request's partition or is zero. It is not part of the proof.
 
