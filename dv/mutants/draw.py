@@ -50,6 +50,23 @@ DATAPATH = {
     "ram": ["dpq_ram_1r1w", "dpq_ram_1rw"],
 }
 
+# the ML-DSA signing engine's units, drawn on their own (--block dsa)
+CONTROL_DSA = {
+    "dsa_regs": ["dpq_dsa_regs"],
+    "dsa_dma": ["dpq_dsa_dma", "dpq_dsa_dma_rd", "dpq_dsa_dma_wr", "dpq_dsa_dma_pack",
+                "dpq_dsa_dma_fifo"],
+    "dsa_seq": ["dpq_dsa_seq", "dpq_dsa_seq_ctl", "dpq_dsa_seq_decode", "dpq_dsa_seq_queue",
+                "dpq_dsa_seq_route", "dpq_dsa_seed"],
+}
+DATAPATH_DSA = {
+    "dsa_sampler": ["dpq_dsa_sampler", "dpq_dsa_sampler_ball"],
+    "dsa_poly": ["dpq_dsa_poly", "dpq_dsa_butterfly", "dpq_dsa_modmul"],
+    "dsa_codec": ["dpq_dsa_codec", "dpq_dsa_codec_decompose", "dpq_dsa_codec_lane",
+                  "dpq_dsa_codec_hints", "dpq_dsa_codec_pack", "dpq_dsa_codec_reader",
+                  "dpq_dsa_codec_skid", "dpq_dsa_codec_unpack"],
+    "dsa_spad": ["dpq_dsa_spad"],
+}
+
 # fault operators, as (name, token, replacement); a replacement of "" drops the token
 OPERATORS = [
     ("eq", "==", "!="),
@@ -504,6 +521,8 @@ def main():
     parser.add_argument("--class", dest="group", choices=["control", "datapath"])
     parser.add_argument("--drop", default="", help="with --add, the row that leaves the table")
     parser.add_argument("--reason", default="", help="why the dropped row leaves")
+    parser.add_argument("--block", choices=["dsa"],
+                        help="add the rows of the ML-DSA engine's units to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--worktree", action="store_true",
                         help="with --list, read the working tree instead of a commit")
@@ -517,12 +536,35 @@ def main():
         return 1
 
     if options.list:
-        for group, units in (("control", CONTROL), ("datapath", DATAPATH)):
+        for group, units in (("control", CONTROL), ("datapath", DATAPATH),
+                             ("control", CONTROL_DSA), ("datapath", DATAPATH_DSA)):
             for e in population(commit, units):
                 print(f"{group} {e['file']}:{e['line']} {e['operator']}: {e['old']}  =>  {e['new']}")
         return 0
 
-    if options.add:
+    if options.block:
+        if not TABLE.exists():
+            print("--block needs an existing table")
+            return 1
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(handle))
+        next_id = max(int(r["id"][1:]) for r in rows) + 1
+        first = next_id
+        sizes = []
+        for group, units in (("control", CONTROL_DSA), ("datapath", DATAPATH_DSA)):
+            drawn, size = draw(commit, units, PER_CLASS, set())
+            sizes.append(size)
+            for entry in drawn:
+                rows.append(row(f"m{next_id:02d}", group, entry))
+                next_id += 1
+        text = (f"Rows m{first:02d} to m{next_id - 1:02d} are the ML-DSA signing engine's own "
+                f"{2 * PER_CLASS}, drawn at commit {commit[:12]} by ``python3 dv/mutants/draw.py "
+                f"--commit {commit[:12]} --block dsa`` in the same way from the logic lines of its "
+                f"units ({sizes[0]} control and {sizes[1]} datapath lines), {PER_CLASS} of each.")
+        with README.open("a") as handle:
+            handle.write("\n" + textwrap.fill(text, width=96, break_long_words=False,
+                                               break_on_hyphens=False) + "\n")
+    elif options.add:
         if not TABLE.exists() or not options.group:
             print("--add needs an existing table and --class")
             return 1

@@ -56,6 +56,8 @@ def test_build(test):
         return pathlib.Path("dv/unit") / name / "sim.f", f"tb_{name}"
     if kind == "top":
         return pathlib.Path("dv/tb/sim.f"), "tb_top"
+    if kind == "dsa":
+        return pathlib.Path("dv/tb_dsa/sim.f"), "tb_dsa_top"
     raise ValueError(f"unknown test {test}")
 
 
