@@ -147,7 +147,8 @@ module dpq_dsa_dma
   ) u_pack (
       .clk(clk),
       .rst_n(rst_n),
-      .halt(halt),
+      .flush(dma.abort || draining),
+      .stop(fault_latched || fault_now),
       .item_valid(item_valid),
       .item_ready(item_ready),
       .item_data(item_data),

@@ -9,6 +9,7 @@ module dpq_dsa_dma_chk
     input logic                        clk,
     input logic                        rst_n,
     input logic                        halt,
+    input logic                        flush,
     input logic [  DSA_AXI_USER_W-1:0] stream_id,
     input logic                        abort,
     input logic                        idle,
@@ -181,7 +182,8 @@ module dpq_dsa_dma_chk
   a_err_pulse :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) err |=> !err);
 
-  // packed beats: full but the last, a held beat changes only when the engine stops
+  // packed beats: full but the last, an offered beat held until taken or aborted, and no new one
+  // from an error to the abort
   a_rd_full_beats :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
@@ -189,15 +191,21 @@ module dpq_dsa_dma_chk
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) rd_valid && !rd_ready |=> halt || (rd_valid && $stable(
+  )) rd_valid && !rd_ready |=> flush || (rd_valid && $stable(
       rd_data
   ) && $stable(
       rd_nbytes
   ) && $stable(
       rd_last
   )));
-  a_rd_halt_quiet :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) halt |-> !rd_valid);
+  a_rd_flush_quiet :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) flush |-> !rd_valid);
+  a_rd_none_after_error :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) stopped && rd_valid |-> $past(
+      rd_valid && !rd_ready
+  ));
 
   // sigma beats are full but the final one, which carries last and the command's end
   a_wr_last_at_end :
@@ -215,6 +223,8 @@ module dpq_dsa_dma_chk
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) err);
   c_partial_strobe :
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) w_fire && wstrb != '1);
+  c_rd_held_over_error :
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stopped && rd_valid);
   c_wr_valid :
   cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_valid && !wr_ready);
 
@@ -226,6 +236,7 @@ bind dpq_dsa_dma dpq_dsa_dma_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .halt(halt),
+    .flush(dma.abort || draining),
     .stream_id(dma.stream_id),
     .abort(dma.abort),
     .idle(dma.idle),

@@ -8,7 +8,8 @@ module dpq_dsa_dma_pack
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      halt,
+    input  logic                      flush,
+    input  logic                      stop,
     input  logic                      item_valid,
     output logic                      item_ready,
     input  logic [AXI_DATA_WIDTH-1:0] item_data,
@@ -46,7 +47,14 @@ module dpq_dsa_dma_pack
   // a full beat leaves only when a byte follows it or the stream has ended, so that the last
   // beat of a stream is never an empty one unless the stream holds no byte
   assign full_beat = count > OUT_COUNT;
-  assign out_valid = rst_n && !halt && (full_beat || last_pending);
+
+  // after a bus error a beat already offered stays until taken, and nothing follows it; an
+  // abort withdraws it
+  logic offered;
+  logic drop;
+
+  assign drop = flush || (stop && !offered);
+  assign out_valid = rst_n && !flush && (stop ? offered : (full_beat || last_pending));
   assign out_data = hold[STREAM_W-1:0];
   assign out_nbytes = full_beat ? STREAM_BYTES_W'(OUT_BYTES) : STREAM_BYTES_W'(count);
   assign out_last = last_pending && !full_beat;
@@ -55,13 +63,21 @@ module dpq_dsa_dma_pack
   assign kept = out_fire ? (hold >> STREAM_W) : hold;
   assign kept_count = !out_fire ? count : full_beat ? count - OUT_COUNT : '0;
 
-  assign item_ready = rst_n && !halt && !last_pending && kept_count <= OUT_COUNT;
+  assign item_ready = rst_n && !flush && !stop && !last_pending && kept_count <= OUT_COUNT;
   assign take = item_valid && item_ready;
   assign place = PLACE_W'(kept_count);
   assign placed = HOLD_W'(item_data) << {place, 3'b000};
 
   always_ff @(posedge clk) begin
-    if (!rst_n || halt) begin
+    if (!rst_n || flush) begin
+      offered <= 1'b0;
+    end else begin
+      offered <= out_valid && !out_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
       hold <= '0;
       count <= '0;
       last_pending <= 1'b0;

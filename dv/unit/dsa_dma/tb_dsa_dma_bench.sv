@@ -195,6 +195,8 @@ module tb_dsa_dma_bench
   dsa_bus_e err_seen = DSA_BUS_NONE;
   int wr_done_pulses = 0;
   bit stopped = 0;
+  bit rd_pending = 0;
+  int held_over_error = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,7 +211,10 @@ module tb_dsa_dma_bench
       end
       if (dma.abort) stopped <= 0;
       if (dma.wr_done) wr_done_pulses <= wr_done_pulses + 1;
-      if (rd.valid && (dma.abort || stopped)) fail("packed beat offered after an error or abort");
+      if (rd.valid && dma.abort) fail("packed beat offered during an abort");
+      if (rd.valid && stopped && !rd_pending) fail("packed beat offered after an error");
+      if (rd.valid && rd.ready && stopped) held_over_error <= held_over_error + 1;
+      rd_pending <= rd.valid && !rd.ready;
       if (rd.valid && rd.ready) check_beat();
     end
   end
@@ -663,6 +668,8 @@ module tb_dsa_dma_bench
     ar_base = int'(mem.ar_count);
     mem.read_error_beat = longint'(mem.read_beats + beat);
     mem.read_error_resp = resp;
+    // a slow sink leaves a beat on offer when the error comes
+    sink_percent = coin(50) ? 100 : 20;
     fork
       begin
         send_segment(64'hC_0000_0005, 37, 1, 16'h2525, 0);
@@ -677,6 +684,8 @@ module tb_dsa_dma_bench
     end
     ar_at_err = mem.ar_count;
     aw_at_err = mem.aw_count;
+    // the sequencer takes a few cycles to abort, a beat offered before the error may leave
+    repeat ($urandom_range(1, 30)) @(negedge clk);
     checks++;
     if (err_pulses != err_before + 1) begin
       fail("no err pulse");
@@ -688,9 +697,8 @@ module tb_dsa_dma_bench
         fail($sformatf(
              "%0d bytes reached rd, the failing burst starts at byte %0d", received_total, limit));
     end
-    // the sequencer takes a few cycles to abort
-    repeat ($urandom_range(1, 30)) @(negedge clk);
     abort_and_drain(what);
+    sink_percent = 100;
     checks++;
     if (mem.ar_count > ar_at_err + 1) fail("read requests after the error");
     if (mem.aw_count > aw_at_err + 1) fail("write requests after the error");
@@ -721,6 +729,10 @@ module tb_dsa_dma_bench
                       ) ? DSA_AXI_RESP_SLVERR : DSA_AXI_RESP_DECERR, coin(50), $sformatf(
                       "read_error_random_%0d", i));
     end
+    // a beat on offer at the error still left in some case
+    checks++;
+    if (held_over_error == 0) fail("no case left a beat on offer over an error");
+    $display("w%0d: %0d beats taken after an error was reported", AXI_DATA_WIDTH, held_over_error);
   endtask
 
   // a write error: err once, the W beats of issued bursts still go, no wr_done
