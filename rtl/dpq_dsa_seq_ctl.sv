@@ -187,7 +187,7 @@ module dpq_dsa_seq_ctl
     case (ir_q.kind)
       KIND_READ:       can_issue = !rd_valid_q;
       KIND_SIGMA:      can_issue = !wr_valid_q && codec_space;
-      KIND_CHECK:      can_issue = empty[QUEUE_CODEC];
+      KIND_CHECK:      can_issue = settled;
       KIND_DECIDE:     can_issue = settled;
       KIND_WAIT_WRITE: can_issue = wr_done_q;
       KIND_MOVE, KIND_RANDOM, KIND_CODEC, KIND_POLY, KIND_HASH, KIND_SAMPLE: begin
@@ -284,6 +284,13 @@ module dpq_dsa_seq_ctl
     end else begin
       // check results gather until the decision that reads them
       if (check_fail && phase_q == PHASE_RUN) flag_q <= 1'b1;
+
+      // an abort before the status cycle decides the status, whatever ended the job before it
+      if (abort_request && (phase_q == PHASE_ABORT || phase_q == PHASE_SCRUB ||
+                            phase_q == PHASE_SCRUB_WAIT)) begin
+        status_q <= DSA_ST_ABORTED;
+        detail_q <= '0;
+      end
 
       case (phase_q)
         PHASE_INIT: begin

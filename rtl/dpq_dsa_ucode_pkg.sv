@@ -444,76 +444,71 @@ package dpq_dsa_ucode_pkg;
 
   // program labels
   localparam pc_t PC_UNPACK_S1 = 6'd4;
-  localparam pc_t PC_UNPACK_S2 = 6'd6;
-  localparam pc_t PC_UNPACK_T0 = 6'd8;
-  localparam pc_t PC_NTT_S1 = 6'd17;
-  localparam pc_t PC_NTT_S2 = 6'd19;
-  localparam pc_t PC_NTT_T0 = 6'd21;
-  localparam pc_t PC_ITERATE = 6'd23;
-  localparam pc_t PC_MATRIX = 6'd28;
-  localparam pc_t PC_ENCODE = 6'd36;
-  localparam pc_t PC_Z = 6'd41;
-  localparam pc_t PC_HINT = 6'd48;
-  localparam pc_t PC_PACK = 6'd57;
+  localparam pc_t PC_UNPACK_S2 = 6'd7;
+  localparam pc_t PC_UNPACK_T0 = 6'd10;
+  localparam pc_t PC_ITERATE = 6'd20;
+  localparam pc_t PC_MATRIX = 6'd25;
+  localparam pc_t PC_ENCODE = 6'd33;
+  localparam pc_t PC_Z = 6'd38;
+  localparam pc_t PC_HINT = 6'd45;
+  localparam pc_t PC_PACK = 6'd54;
 
   // Sign_internal, FIPS 204 Algorithm 7. The sample walk is issued two matrix entries ahead of
   // the multiply-adds so that the Keccak unit never waits for a multiply-add to be issued.
   function automatic instr_t fetch(pc_t pc);
     case (pc)
-      // skDecode, with rho, K and tr to the seed registers
+      // skDecode, with rho, K and tr to the seed registers, each polynomial to the NTT domain
+      // as soon as it is unpacked
       6'd0: return read_buffer(BUFFER_SK, COND_ALWAYS);
       6'd1: return read_to_seed(DSA_SEED_RHO, DSA_SEED_K, COND_ALWAYS);
       6'd2: return read_to_seed(DSA_SEED_TR, DSA_SEED_TR, COND_ALWAYS);
       6'd3: return blank(KIND_RANDOM, COND_HEDGED);
       6'd4: return codec(DSA_COD_UNPACK_ETA, REF_NONE, REF_NONE, REF_S1_X, LENGTH_ETA, COND_ALWAYS);
-      6'd5: return loop_back(LOOP_L, PC_UNPACK_S1);
-      6'd6: return codec(DSA_COD_UNPACK_ETA, REF_NONE, REF_NONE, REF_S2_X, LENGTH_ETA, COND_ALWAYS);
-      6'd7: return loop_back(LOOP_K, PC_UNPACK_S2);
-      6'd8: return codec(DSA_COD_UNPACK_T0, REF_NONE, REF_NONE, REF_T0_X, LENGTH_T0, COND_ALWAYS);
-      6'd9: return loop_back(LOOP_K, PC_UNPACK_T0);
+      6'd5: return transform(DSA_POLY_NTT, REF_S1_X, COND_ALWAYS);
+      6'd6: return loop_back(LOOP_L, PC_UNPACK_S1);
+      6'd7: return codec(DSA_COD_UNPACK_ETA, REF_NONE, REF_NONE, REF_S2_X, LENGTH_ETA, COND_ALWAYS);
+      6'd8: return transform(DSA_POLY_NTT, REF_S2_X, COND_ALWAYS);
+      6'd9: return loop_back(LOOP_K, PC_UNPACK_S2);
+      6'd10: return codec(DSA_COD_UNPACK_T0, REF_NONE, REF_NONE, REF_T0_X, LENGTH_T0, COND_ALWAYS);
+      6'd11: return transform(DSA_POLY_NTT, REF_T0_X, COND_ALWAYS);
+      6'd12: return loop_back(LOOP_K, PC_UNPACK_T0);
 
       // mu and rho''
-      6'd10: return read_buffer(BUFFER_CTX, COND_PURE);
-      6'd11: return read_buffer(BUFFER_MSG, COND_HASHED);
-      6'd12: return read_buffer(BUFFER_MU, COND_MU);
-      6'd13: return hash(LENGTH_64, DSA_SEED_TR, DSA_SEED_TR, FOLLOW_DMA, DSA_SEED_MU, COND_HASHED);
-      6'd14: return read_to_seed(DSA_SEED_MU, DSA_SEED_MU, COND_MU);
-      6'd15:
+      6'd13: return read_buffer(BUFFER_CTX, COND_PURE);
+      6'd14: return read_buffer(BUFFER_MSG, COND_HASHED);
+      6'd15: return read_buffer(BUFFER_MU, COND_MU);
+      6'd16: return hash(LENGTH_64, DSA_SEED_TR, DSA_SEED_TR, FOLLOW_DMA, DSA_SEED_MU, COND_HASHED);
+      6'd17: return read_to_seed(DSA_SEED_MU, DSA_SEED_MU, COND_MU);
+      6'd18:
       return hash(LENGTH_64, DSA_SEED_K, DSA_SEED_MU, FOLLOW_NONE, DSA_SEED_RHOPP, COND_ALWAYS);
-      6'd16: return control(KIND_CHECK);
 
-      // s1, s2 and t0 to the NTT domain
-      6'd17: return transform(DSA_POLY_NTT, REF_S1_X, COND_ALWAYS);
-      6'd18: return loop_back(LOOP_L, PC_NTT_S1);
-      6'd19: return transform(DSA_POLY_NTT, REF_S2_X, COND_ALWAYS);
-      6'd20: return loop_back(LOOP_K, PC_NTT_S2);
-      6'd21: return transform(DSA_POLY_NTT, REF_T0_X, COND_ALWAYS);
-      6'd22: return loop_back(LOOP_K, PC_NTT_T0);
+      // the sk check waits for the whole setup, so every iteration starts from the same state
+      6'd19: return control(KIND_CHECK);
 
       // iteration: y and the first two matrix entries
-      6'd23: return control(KIND_ITERATE);
-      6'd24: return sample_mask();
-      6'd25: return sample_matrix();
-      6'd26: return sample_mask();
-      6'd27: return sample_matrix();
+      6'd20: return control(KIND_ITERATE);
+      6'd21: return sample_mask();
+      6'd22: return sample_matrix();
+      6'd23: return sample_mask();
+      6'd24: return sample_matrix();
 
       // w-hat = A-hat o NTT(y), one entry a pass
-      6'd28: return sample_mask();
-      6'd29: return sample_matrix();
-      6'd30: return transform(DSA_POLY_NTT, REF_Y_PJ, COND_ROW0);
-      6'd31: return poly(DSA_POLY_MUL, REF_MAT_PE, REF_Y_PJ, REF_W_PI, COND_COL0);
-      6'd32: return poly(DSA_POLY_MAC, REF_MAT_PE, REF_Y_PJ, REF_W_PI, COND_COL_REST);
-      6'd33: return transform(DSA_POLY_INTT, REF_W_PI, COND_COL_LAST);
-      6'd34: return loop_back(LOOP_MATRIX, PC_MATRIX);
+      6'd25: return sample_mask();
+      6'd26: return sample_matrix();
+      6'd27: return transform(DSA_POLY_NTT, REF_Y_PJ, COND_ROW0);
+      6'd28: return poly(DSA_POLY_MUL, REF_MAT_PE, REF_Y_PJ, REF_W_PI, COND_COL0);
+      6'd29: return poly(DSA_POLY_MAC, REF_MAT_PE, REF_Y_PJ, REF_W_PI, COND_COL_REST);
+      6'd30: return transform(DSA_POLY_INTT, REF_W_PI, COND_COL_LAST);
+      6'd31: return loop_back(LOOP_MATRIX, PC_MATRIX);
 
       // c-tilde, c and c-hat
-      6'd35:
+      6'd32:
       return hash(
           LENGTH_CTILDE, DSA_SEED_MU, DSA_SEED_MU, FOLLOW_CODEC, DSA_SEED_CTILDE, COND_ALWAYS
       );
-      6'd36: return codec(DSA_COD_W1_ENCODE, REF_W_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_ALWAYS);
-      6'd37: return loop_back(LOOP_K, PC_ENCODE);
-      6'd38:
+      6'd33: return codec(DSA_COD_W1_ENCODE, REF_W_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_ALWAYS);
+      6'd34: return loop_back(LOOP_K, PC_ENCODE);
+      6'd35:
       return sample (
           dpq_pkg::KEC_SHAKE256,
           LENGTH_BALL,
@@ -523,27 +518,27 @@ package dpq_dsa_ucode_pkg;
           REF_C,
           COND_ALWAYS
       );
-      6'd39: return transform(DSA_POLY_NTT, REF_C, COND_ALWAYS);
+      6'd36: return transform(DSA_POLY_NTT, REF_C, COND_ALWAYS);
 
       // z = y + c s1, each inverse NTT one multiply-add behind
-      6'd40: return poly(DSA_POLY_MAC, REF_C, REF_S1_X, REF_Y_X, COND_ALWAYS);
-      6'd41: return poly(DSA_POLY_MAC, REF_C, REF_S1_NEXT, REF_Y_NEXT, COND_NEXT_Z);
-      6'd42: return transform(DSA_POLY_INTT, REF_Y_X, COND_ALWAYS);
-      6'd43: return loop_back(LOOP_L, PC_Z);
+      6'd37: return poly(DSA_POLY_MAC, REF_C, REF_S1_X, REF_Y_X, COND_ALWAYS);
+      6'd38: return poly(DSA_POLY_MAC, REF_C, REF_S1_NEXT, REF_Y_NEXT, COND_NEXT_Z);
+      6'd39: return transform(DSA_POLY_INTT, REF_Y_X, COND_ALWAYS);
+      6'd40: return loop_back(LOOP_L, PC_Z);
 
       // cs2 and ct0 a row ahead of the checks of the row before
-      6'd44: return poly(DSA_POLY_MUL, REF_C, REF_S2_X, REF_CS2_X, COND_ALWAYS);
-      6'd45: return poly(DSA_POLY_MUL, REF_C, REF_T0_X, REF_CT0_X, COND_ALWAYS);
-      6'd46: return transform(DSA_POLY_INTT, REF_CS2_X, COND_ALWAYS);
-      6'd47: return transform(DSA_POLY_INTT, REF_CT0_X, COND_ALWAYS);
-      6'd48: return poly(DSA_POLY_MUL, REF_C, REF_S2_NEXT, REF_CS2_NEXT, COND_NEXT_ROW);
-      6'd49: return poly(DSA_POLY_MUL, REF_C, REF_T0_NEXT, REF_CT0_NEXT, COND_NEXT_ROW);
-      6'd50: return transform(DSA_POLY_INTT, REF_CS2_NEXT, COND_NEXT_ROW);
-      6'd51: return transform(DSA_POLY_INTT, REF_CT0_NEXT, COND_NEXT_ROW);
-      6'd52: return codec(DSA_COD_CHECK_Z, REF_Y_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_Z_ROW);
-      6'd53: return codec(DSA_COD_HINT, REF_W_X, REF_CS2_X, REF_CT0_X, LENGTH_NONE, COND_ALWAYS);
-      6'd54: return loop_back(LOOP_K, PC_HINT);
-      6'd55: begin
+      6'd41: return poly(DSA_POLY_MUL, REF_C, REF_S2_X, REF_CS2_X, COND_ALWAYS);
+      6'd42: return poly(DSA_POLY_MUL, REF_C, REF_T0_X, REF_CT0_X, COND_ALWAYS);
+      6'd43: return transform(DSA_POLY_INTT, REF_CS2_X, COND_ALWAYS);
+      6'd44: return transform(DSA_POLY_INTT, REF_CT0_X, COND_ALWAYS);
+      6'd45: return poly(DSA_POLY_MUL, REF_C, REF_S2_NEXT, REF_CS2_NEXT, COND_NEXT_ROW);
+      6'd46: return poly(DSA_POLY_MUL, REF_C, REF_T0_NEXT, REF_CT0_NEXT, COND_NEXT_ROW);
+      6'd47: return transform(DSA_POLY_INTT, REF_CS2_NEXT, COND_NEXT_ROW);
+      6'd48: return transform(DSA_POLY_INTT, REF_CT0_NEXT, COND_NEXT_ROW);
+      6'd49: return codec(DSA_COD_CHECK_Z, REF_Y_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_Z_ROW);
+      6'd50: return codec(DSA_COD_HINT, REF_W_X, REF_CS2_X, REF_CT0_X, LENGTH_NONE, COND_ALWAYS);
+      6'd51: return loop_back(LOOP_K, PC_HINT);
+      6'd52: begin
         instr_t r;
         r = control(KIND_DECIDE);
         r.target = PC_ITERATE;
@@ -551,12 +546,12 @@ package dpq_dsa_ucode_pkg;
       end
 
       // sigma = c-tilde || z || h
-      6'd56: return control(KIND_SIGMA);
-      6'd57: return codec(DSA_COD_PACK_Z, REF_Y_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_ALWAYS);
-      6'd58: return loop_back(LOOP_L, PC_PACK);
-      6'd59:
+      6'd53: return control(KIND_SIGMA);
+      6'd54: return codec(DSA_COD_PACK_Z, REF_Y_X, REF_NONE, REF_NONE, LENGTH_NONE, COND_ALWAYS);
+      6'd55: return loop_back(LOOP_L, PC_PACK);
+      6'd56:
       return codec(DSA_COD_PACK_HINT, REF_NONE, REF_NONE, REF_NONE, LENGTH_NONE, COND_ALWAYS);
-      6'd60: return control(KIND_WAIT_WRITE);
+      6'd57: return control(KIND_WAIT_WRITE);
       default: return control(KIND_END);
     endcase
   endfunction

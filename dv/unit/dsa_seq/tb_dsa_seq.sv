@@ -122,7 +122,9 @@ module tb_dsa_seq;
       end
       if (poly_cmd.abort) begin
         poly_issue_left = 0;
-        foreach (poly_done_at[index]) poly_done_at[index] = cycle + 2 + index;
+        foreach (poly_done_at[index]) begin
+          if (poly_done_at[index] > cycle + 2 + index) poly_done_at[index] = cycle + 2 + index;
+        end
       end else if (poly_cmd.valid && poly_cmd.ready) begin
         int unsigned issue;
         int unsigned latency;
@@ -651,6 +653,8 @@ module tb_dsa_seq;
     ended = cycle;
     if (waited >= JOB_LIMIT) begin
       $display("FAIL: case %0d did not end within %0d cycles", index, JOB_LIMIT);
+      $display("  phase %0d pc %0d empty %b dma idle %b", u_dut.u_ctl.phase_q, u_dut.u_ctl.pc_q,
+               u_dut.u_ctl.empty, dma.idle);
       errors++;
       return;
     end
