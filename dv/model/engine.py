@@ -599,8 +599,9 @@ def refill_due(eligible, in_debt, waiting):
 
 
 def grant_bound(estimate_q, overrun_q, key_estimate_j, weight_q, weight_j):
-    """Most grants of queue j between two dispatches of a backlogged queue q, counting grants made
-    while q is eligible and considered, for a j considered at q's grant."""
+    """Most grants of queue j between two dispatches of a backlogged queue q, the first granted by
+    key, counting grants made while q is eligible and considered and no pass holder waits, for a j
+    considered at q's grant. The weights are those of the two queues' keys."""
     numerator = 2 * (estimate_q + overrun_q) * weight_j + weight_q * (key_estimate_j - REFUSE_CHARGE)
     return numerator // (2 * weight_q * REFUSE_CHARGE) + 2
 
