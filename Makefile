@@ -4,6 +4,11 @@ MACRO_MODELS := rtl/macros/fakeregfile_128x64.sv rtl/macros/fakeram7_64x256.sv
 MACROS := fakeregfile_128x64 fakeram7_64x256
 BUILD := build
 
+# the ML-DSA signing engine, a block of its own
+DSA_TOP := dpq_dsa_top
+DSA_RTL_F := rtl/dpq_dsa_top.f
+DSA_LINT_BUILDS := default AXI_DATA_WIDTH=64
+
 include tools/tools.mk
 
 # builds checked by lint: the shipped default and the ends of each parameter range
@@ -28,12 +33,23 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module $(TOP) $$param rtl/lint_waivers.vlt \
 	    -f $(RTL_F) $(MACRO_MODELS); \
 	done
+	@set -e; for build in $(DSA_LINT_BUILDS); do \
+	  param=$$( [ $$build = default ] || echo "-G$$build" ); \
+	  echo "verilator lint: $(DSA_TOP) $$build"; \
+	  verilator --lint-only -Wall --top-module $(DSA_TOP) $$param rtl/lint_waivers.vlt \
+	    -f $(DSA_RTL_F) $(MACRO_MODELS); \
+	done
 
 lint-slang:
 	@set -e; for build in $(LINT_BUILDS); do \
 	  param=$$( [ $$build = default ] || echo "-G $$build" ); \
 	  echo "slang: $$build"; \
 	  slang --top $(TOP) $$param -f $(RTL_F) $(MACRO_MODELS) --quiet; \
+	done
+	@set -e; for build in $(DSA_LINT_BUILDS); do \
+	  param=$$( [ $$build = default ] || echo "-G $$build" ); \
+	  echo "slang: $(DSA_TOP) $$build"; \
+	  slang --top $(DSA_TOP) $$param -f $(DSA_RTL_F) $(MACRO_MODELS) --quiet; \
 	done
 
 # every RTL and testbench file as the formatter writes it
@@ -68,9 +84,15 @@ mutants:
 
 elab:
 	$(ELAB_CMD) $(TOP) $(RTL_F) rtl/macros/macros.sv $(MACROS)
+	$(ELAB_CMD) $(DSA_TOP) $(DSA_RTL_F) rtl/macros/macros.sv $(MACROS)
 
 synth:
 	$(SYNTH_CMD) $(TOP) $(RTL_F) syn/constraints.sdc $(BUILD)/synth
+
+# the ML-DSA signing engine's default build, outside CI
+.PHONY: synth-dsa
+synth-dsa:
+	$(SYNTH_CMD) $(DSA_TOP) $(DSA_RTL_F) syn/constraints.sdc $(BUILD)/synth_dsa
 
 # gate-level checks of the netlist of make synth, outside CI; synthesis reruns when the RTL changed
 .PHONY: gate
