@@ -225,6 +225,7 @@ Requests                                                             Outcome
 ``START`` while ``BUSY`` or before ``INIT_DONE``                     ignored, ``START_IGNORED`` set, the running job goes on unchanged
 ``ABORT`` while idle                                                 no effect
 ``ABORT`` in the cycle the status is posted                          no effect, the status stands
+``START`` in the cycle the status is posted                          ignored, because ``BUSY`` is still high, and ``START_IGNORED`` set
 job register write while ``BUSY``                                    ``SLVERR``, no effect
 read and write of one register completing in one cycle               the read returns the value from before the write
 ``IRQ_STATUS.DONE`` clear in the cycle a status sets it              the bit stays set
