@@ -105,6 +105,22 @@ module tb_dsa_poly;
     return op <= 1 ? TRANSFORM_BUDGET : POINTWISE_BUDGET;
   endfunction
 
+  // open commands, oldest first
+  int unsigned open_op[MAX_OPEN];
+  int unsigned open_flags[MAX_OPEN];
+  int unsigned open_start[MAX_OPEN];
+  int unsigned pushed;
+  int unsigned popped;
+  int unsigned dropped;
+  int unsigned measured_count[OPS];
+  int unsigned measured_min[OPS];
+  int unsigned measured_max[OPS];
+  int unsigned stream_issue;
+  int unsigned stream_first_accept;
+  int unsigned stream_commands;
+  int unsigned last_done;
+  int unsigned aborted_until;
+
   // scratchpad model: reads answer two cycles after the request, writes land in their cycle
   // after that cycle's reads
   dsa_quad_t memory[DSA_SLOTS][DSA_QUADS];
@@ -242,22 +258,6 @@ module tb_dsa_poly;
       $fatal(1, "cycle %0d: write of a command that was aborted", cycle);
     end
   end
-
-  // open commands, oldest first
-  int unsigned open_op[MAX_OPEN];
-  int unsigned open_flags[MAX_OPEN];
-  int unsigned open_start[MAX_OPEN];
-  int unsigned pushed;
-  int unsigned popped;
-  int unsigned dropped;
-  int unsigned measured_count[OPS];
-  int unsigned measured_min[OPS];
-  int unsigned measured_max[OPS];
-  int unsigned stream_issue;
-  int unsigned stream_first_accept;
-  int unsigned stream_commands;
-  int unsigned last_done;
-  int unsigned aborted_until;
 
   always @(negedge clk) begin
     int unsigned head;
