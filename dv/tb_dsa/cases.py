@@ -650,8 +650,8 @@ def reg_access(b):
 
 @test
 def irq_meet(b):
-    """IRQ_STATUS.DONE cleared one cycle before, in and after the cycle a status sets it, on a job
-    that ends with CONFIG_ERROR, and irq following IRQ_STATUS and IRQ_ENABLE."""
+    """IRQ_STATUS.DONE cleared and START written one cycle before, in and after the cycle a status is
+    posted, on a job that ends with CONFIG_ERROR, and irq following IRQ_STATUS and IRQ_ENABLE."""
     b.init()
     pair = key_pair(44, seed_bytes("irq"))
     job, _ = b.pure_job(44, pair, b.bytes(10))
@@ -661,6 +661,9 @@ def irq_meet(b):
     b.s.cmd("ct_equal", "config", "config_again")
     for offset in (-1, 0, 1):
         b.s.cmd("w1c_meet", "config", offset)
+    # a START in the cycle a status is posted is ignored, one in the next starts a job
+    for offset in (-1, 0, 1):
+        b.s.cmd("start_meet", "config", offset)
     # the level follows IRQ_STATUS and IRQ_ENABLE from the cycle after each write
     b.run(job)
     b.s.rd(Reg.IRQ_STATUS, 1)

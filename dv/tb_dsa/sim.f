@@ -1,4 +1,5 @@
 -f rtl/dpq_dsa_top.f
+-f rtl/dpq_dsa_chk.f
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeram7_64x256.sv
 dv/tb/tb_pkg.sv

@@ -1082,6 +1082,78 @@ module tb_dsa_top
       fail($sformatf("status posted in cycle %0d, expected %0d", last_job.done_cycle, predicted));
   endtask
 
+  // start_meet LABEL OFFSET: start the kept job again and write START once more OFFSET cycles
+  // from its status; a START up to the status cycle is ignored, a later one starts a job
+  task automatic start_meet(const ref string words[$]);
+    reg_req_t first_req;
+    reg_req_t second_req;
+    reg_result_t second_result;
+    logic [31:0] status;
+    longint unsigned predicted;
+    longint unsigned due;
+    bit accepted;
+    expect_words(words, 3);
+    if (!kept.exists(words[1])) begin
+      fail({"start_meet: no job kept as ", words[1]});
+      return;
+    end
+    reg_write(REG_IRQ_STATUS, 32'h1, 0);
+    reg_write(REG_STATUS, 32'h4, 0);
+    due = cycle + LITE_LEAD;
+    predicted = due + kept[words[1]].done - kept[words[1]].start;
+    start_expected = 1'b1;
+    start_hedged = 1'b0;
+    first_req = '{reg_next_id++, 1'b1, REG_CTRL, 32'h1, 4'hF, due};
+    second_req = '{
+        reg_next_id++,
+        1'b1,
+        REG_CTRL,
+        32'h1,
+        4'hF,
+        longint'(predicted) + signed_dec(words[2])
+    };
+    reg_writes.push_back(first_req);
+    reg_writes.push_back(second_req);
+    while (!reg_results.exists(second_req.id)) @(posedge clk);
+    second_result = reg_results[second_req.id];
+    while (cycle < predicted + 10) @(posedge clk);
+    checks++;
+    if (start_landed != due || second_result.landed != second_req.due)
+      fail($sformatf(
+           "START writes landed in cycles %0d and %0d, offered for %0d and %0d",
+           start_landed,
+           second_result.landed,
+           due,
+           second_req.due
+           ));
+    if (job.active) begin
+      job.active = 1'b0;
+      fail("no status for the first job");
+      return;
+    end
+    if (last_job.done_cycle != predicted)
+      fail($sformatf("status posted in cycle %0d, expected %0d", last_job.done_cycle, predicted));
+    accepted = second_result.landed > last_job.done_cycle;
+    reg_read(REG_STATUS, status);
+    if (status[0] != accepted || status[2] == accepted || status[3] == accepted)
+      fail($sformatf(
+           "STATUS %08h with a START %0d cycles from the status, expected %s",
+           status,
+           longint'(second_result.landed) - longint'(last_job.done_cycle),
+           accepted ? "BUSY, not ENDED, no START_IGNORED" : "ENDED and START_IGNORED, not BUSY"
+           ));
+    else
+      note($sformatf(
+           "START %0d cycles from the status %s",
+           longint'(second_result.landed) - longint'(last_job.done_cycle),
+           accepted ? "started a job" : "was ignored"
+           ));
+    // let a job that the second START began run out
+    while (status[0] && cycle < predicted + 3 * ABORT_STATUS_CYCLES) reg_read(REG_STATUS, status);
+    if (status[0]) fail("the second job did not end");
+    reg_write(REG_STATUS, 32'h4, 0);
+  endtask
+
   task automatic execute(const ref string words[$]);
     string op = words[0];
     logic [31:0] value;
@@ -1431,6 +1503,9 @@ module tb_dsa_top
       end
       "abort_meet": begin
         abort_meet(words);
+      end
+      "start_meet": begin
+        start_meet(words);
       end
       "wait_kept": begin
         // wait_kept LABEL NUM DEN: until NUM/DEN of the kept job's time to its first sigma write
