@@ -322,6 +322,7 @@ module dpq_dsa_seq
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .cut(aborting),
       .kec_take(kec_take),
       .kec_job(sponge.route),
       .kec_done(kec_cmd.done),

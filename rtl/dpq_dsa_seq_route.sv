@@ -5,6 +5,7 @@ module dpq_dsa_seq_route
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic cut,
 
     // sponge taken by the Keccak unit, and its end
     input logic       kec_take,
@@ -83,46 +84,51 @@ module dpq_dsa_seq_route
   } sigma_e;
 
   // running sponge
-  logic                          sponge_q;
-  follow_e                       follow_q;
-  logic                          to_sampler_q;
-  absorb_e                       absorb_q;
-  seed_word_t                    squeeze_at_q;
+  logic                            sponge_q;
+  follow_e                         follow_q;
+  logic                            to_sampler_q;
+  absorb_e                         absorb_q;
+  seed_word_t                      squeeze_at_q;
 
   // read run
-  logic                          read_q;
-  read_dest_e                    dest_q;
-  logic       [ROUTE_BEAT_W-1:0] read_left_q;
-  seed_word_t                    read_at_q;
+  logic                            read_q;
+  read_dest_e                      dest_q;
+  logic       [  ROUTE_BEAT_W-1:0] read_left_q;
+  seed_word_t                      read_at_q;
 
   // drbg run
-  logic                          drbg_q;
-  logic       [             1:0] drbg_at_q;
+  logic                            drbg_q;
+  logic       [               1:0] drbg_at_q;
 
   // codec output runs: 0 to the sponge, 1 to the write engine
-  logic       [             1:0] codec_dest_q;
-  logic       [             1:0] codec_count_q;
-  logic                          codec_head_write;
+  logic       [               1:0] codec_dest_q;
+  logic       [               1:0] codec_count_q;
+  logic                            codec_head_write;
 
-  sigma_e                        sigma_q;
+  sigma_e                          sigma_q;
 
-  logic                          read_fire;
-  logic                          read_final;
-  logic                          absorb_fire;
-  logic                          squeeze_fire;
-  logic                          codec_fire;
-  logic                          seed_fire;
-  logic                          wr_fire;
-  logic                          drbg_fire;
-  logic                          absorb_from_seed;
-  logic                          absorb_from_dma;
-  logic                          absorb_from_codec;
-  logic                          write_from_seed;
-  logic                          write_from_codec;
-  logic                          codec_pop;
-  logic                          codec_push;
-  logic                          live;
-  logic                          drain;
+  logic                            read_fire;
+  logic                            read_final;
+  logic                            read_sink_ready;
+  logic                            stage_q;
+  logic       [      STREAM_W-1:0] stage_data_q;
+  logic       [STREAM_BYTES_W-1:0] stage_nbytes_q;
+  logic                            stage_last_q;
+  logic                            absorb_fire;
+  logic                            squeeze_fire;
+  logic                            codec_fire;
+  logic                            seed_fire;
+  logic                            wr_fire;
+  logic                            drbg_fire;
+  logic                            absorb_from_seed;
+  logic                            absorb_from_dma;
+  logic                            absorb_from_codec;
+  logic                            write_from_seed;
+  logic                            write_from_codec;
+  logic                            codec_pop;
+  logic                            codec_push;
+  logic                            live;
+  logic                            drain;
 
   // nothing moves in reset, and an abort drains every source into no sink
   assign live = rst_n && !flush;
@@ -158,10 +164,10 @@ module dpq_dsa_seq_route
     if (absorb_from_seed) begin
       kec_absorb.valid = seed_valid;
     end else if (absorb_from_dma) begin
-      kec_absorb.valid  = dma_rd.valid;
-      kec_absorb.data   = dma_rd.data;
-      kec_absorb.nbytes = dma_rd.nbytes;
-      kec_absorb.last   = dma_rd.last;
+      kec_absorb.valid  = stage_q;
+      kec_absorb.data   = stage_data_q;
+      kec_absorb.nbytes = stage_nbytes_q;
+      kec_absorb.last   = stage_last_q;
     end else if (absorb_from_codec) begin
       kec_absorb.valid  = cod_out.valid;
       kec_absorb.data   = cod_out.data;
@@ -186,24 +192,26 @@ module dpq_dsa_seq_route
 
   // dma read runs
   assign read_take = live && !read_q;
-  assign read_final = (dest_q == READ_TO_ABSORB) ? dma_rd.last : read_left_q == ROUTE_BEAT_W'(1);
+  assign read_final = (dest_q == READ_TO_ABSORB) ? stage_last_q : read_left_q == ROUTE_BEAT_W'(1);
 
   always_comb begin
-    dma_rd.ready = drain;
-    if (live && read_q) begin
-      case (dest_q)
-        READ_TO_SEED:  dma_rd.ready = 1'b1;
-        READ_TO_CODEC: dma_rd.ready = cod_in.ready;
-        default:       dma_rd.ready = absorb_from_dma && kec_absorb.ready;
-      endcase
-    end
+    case (dest_q)
+      READ_TO_SEED:  read_sink_ready = 1'b1;
+      READ_TO_CODEC: read_sink_ready = cod_in.ready;
+      default:       read_sink_ready = absorb_from_dma && kec_absorb.ready;
+    endcase
   end
-  assign read_fire = live && read_q && dma_rd.valid && dma_rd.ready;
+  assign read_fire = live && read_q && stage_q && read_sink_ready;
   assign read_done = read_fire && read_final;
 
-  assign cod_in.valid = live && read_q && dest_q == READ_TO_CODEC && dma_rd.valid;
-  assign cod_in.data = dma_rd.data;
-  assign cod_in.nbytes = dma_rd.nbytes;
+  // Read beats pass through a register. The DMA engine withdraws an offered beat when a read
+  // fails, and the register keeps that from reaching the Keccak unit or the codec before their
+  // abort.
+  assign dma_rd.ready = drain || (live && (!stage_q || read_fire));
+
+  assign cod_in.valid = live && read_q && dest_q == READ_TO_CODEC && stage_q;
+  assign cod_in.data = stage_data_q;
+  assign cod_in.nbytes = stage_nbytes_q;
   assign cod_in.last = read_left_q == ROUTE_BEAT_W'(1);
 
   // codec output
@@ -237,14 +245,14 @@ module dpq_dsa_seq_route
 
   // drbg words
   assign drbg_take = live && !drbg_q;
-  assign drbg_ready = live && drbg_q;
+  assign drbg_ready = live && drbg_q && !cut;
   assign drbg_fire = drbg_valid && drbg_ready;
   assign drbg_done = drbg_fire && drbg_at_q == 2'(DRBG_WORDS - 1);
 
   // seed writes
   assign write_valid[PORT_READ] = read_fire && dest_q == READ_TO_SEED;
   assign write_word[PORT_READ] = read_at_q;
-  assign write_data[PORT_READ] = dma_rd.data;
+  assign write_data[PORT_READ] = stage_data_q;
   assign write_valid[PORT_SQUEEZE] = squeeze_fire && !to_sampler_q;
   assign write_word[PORT_SQUEEZE] = squeeze_at_q;
   assign write_data[PORT_SQUEEZE] = kec_squeeze.data;
@@ -262,6 +270,10 @@ module dpq_dsa_seq_route
       absorb_q <= ABSORB_END;
       squeeze_at_q <= '0;
       read_q <= 1'b0;
+      stage_q <= 1'b0;
+      stage_data_q <= '0;
+      stage_nbytes_q <= '0;
+      stage_last_q <= 1'b0;
       dest_q <= READ_TO_SEED;
       read_left_q <= '0;
       read_at_q <= '0;
@@ -288,6 +300,16 @@ module dpq_dsa_seq_route
           end
         end
         if (squeeze_fire) squeeze_at_q <= squeeze_at_q + 1'b1;
+      end
+
+      // read stage
+      if (dma_rd.valid && dma_rd.ready) begin
+        stage_q <= 1'b1;
+        stage_data_q <= dma_rd.data;
+        stage_nbytes_q <= dma_rd.nbytes;
+        stage_last_q <= dma_rd.last;
+      end else if (read_fire) begin
+        stage_q <= 1'b0;
       end
 
       // read run
