@@ -41,9 +41,14 @@ module dpq_dsa_seed
   logic                                        in_words;
   logic                                        fire;
 
-  assign in_words = left_q != '0;
+  assign in_words   = left_q != '0;
   assign read_valid = rst_n && active_q;
-  assign read_data = in_words ? word_q[at_q] : {{(STREAM_W - 16) {1'b0}}, suffix_data_q};
+  always_comb begin
+    read_data = {{(STREAM_W - 16) {1'b0}}, suffix_data_q};
+    for (int word = 0; word < SEED_WORDS; word++) begin
+      if (in_words && at_q == SEED_WORD_W'(word)) read_data = word_q[word];
+    end
+  end
   assign read_nbytes = in_words ? FULL_BEAT : SUFFIX_BEAT;
   assign read_final = in_words ? (left_q == SEED_COUNT_W'(1) && !suffix_q) : 1'b1;
   assign read_end = read_final && last_q;
@@ -81,8 +86,12 @@ module dpq_dsa_seed
     if (!rst_n || clear) begin
       word_q <= '0;
     end else begin
-      for (int port = 0; port < WRITE_PORTS; port++) begin
-        if (write_valid[port]) word_q[write_word[port]] <= write_data[port];
+      for (int word = 0; word < SEED_WORDS; word++) begin
+        for (int port = 0; port < WRITE_PORTS; port++) begin
+          if (write_valid[port] && write_word[port] == SEED_WORD_W'(word)) begin
+            word_q[word] <= write_data[port];
+          end
+        end
       end
     end
   end

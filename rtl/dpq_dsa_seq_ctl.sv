@@ -174,13 +174,21 @@ module dpq_dsa_seq_ctl
             (write_mask(usage.writes) & (busy_reads | busy_writes))) != '0;
   endfunction
 
-  assign hazard = (ir_q.push_a && conflicts(
-      ir_q.usage_a, other_reads[ir_q.queue_a], other_writes[ir_q.queue_a]
-  )) || (ir_q.push_b && conflicts(
-      ir_q.usage_b, other_reads[ir_q.queue_b], other_writes[ir_q.queue_b]
-  ));
-  assign room = (!ir_q.push_a || space[ir_q.queue_a]) && (!ir_q.push_b || space[ir_q.queue_b]) &&
-      (!ir_q.codec_out || codec_space);
+  // the queues an instruction pushes into are few, so each is compared in place of an index
+  always_comb begin
+    hazard = 1'b0;
+    room   = !ir_q.codec_out || codec_space;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if (ir_q.push_a && ir_q.queue_a == queue_e'(queue)) begin
+        hazard = hazard || conflicts(ir_q.usage_a, other_reads[queue], other_writes[queue]);
+        room   = room && space[queue];
+      end
+      if (ir_q.push_b && ir_q.queue_b == queue_e'(queue)) begin
+        hazard = hazard || conflicts(ir_q.usage_b, other_reads[queue], other_writes[queue]);
+        room   = room && space[queue];
+      end
+    end
+  end
   assign settled = empty == '1 && route_idle;
 
   always_comb begin
