@@ -945,8 +945,8 @@ module tb_dsa_top
            ));
   endtask
 
-  // w1c_meet OFFSET: start a job and clear IRQ_STATUS.DONE OFFSET cycles after the kept span of
-  // the same job; the bit must end set unless the clear came after the status
+  // w1c_meet LABEL OFFSET: start the kept job again and clear IRQ_STATUS.DONE OFFSET cycles from
+  // its status; the bit must end set unless the clear came after the status
   task automatic w1c_meet(const ref string words[$]);
     reg_req_t start_req;
     reg_req_t clear_req;
