@@ -17,4 +17,5 @@ rtl/dpq_dsa_seq_ctl.sv
 rtl/dpq_dsa_seq_route.sv
 rtl/dpq_dsa_seq.sv
 rtl/dpq_dsa_seq_chk.sv
+rtl/dpq_dsa_seq_queue_chk.sv
 dv/unit/dsa_seq/tb_dsa_seq.sv
