@@ -24,7 +24,7 @@ Tests
      - 15 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad)
    * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
      - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
-     - 76, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 11 others run builds at the ends of the parameter ranges
+     - 77, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 11 others run builds at the ends of the parameter ranges
 
 The register driver of the top-level testbench can hold an access until the cycle before a chosen one, so that its handshakes land in that cycle, and the test fails when they do not. These tests use it, or place buffers at the top of the address space:
 
