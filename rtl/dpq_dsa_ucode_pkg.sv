@@ -149,8 +149,8 @@ package dpq_dsa_ucode_pkg;
   // slot map: bits [1:0] of a slot are its column. Every MAC triple, every MUL pair and the HINT
   // triple use three different columns, so their quads always fall in different bank pairs.
   //   column 0: y 0-6, t0 0-4
-  //   column 1: s1 0-6, t0 5-6, matrix buffers 0-1 (cs2 buffers in the second half)
-  //   column 2: s2 0-7, t0 7, matrix buffers 2-3 (ct0 buffers in the second half)
+  //   column 1: s1 0-6, t0 5-6, matrix buffers 0-1, which hold cs2 once the matrix is done
+  //   column 2: s2 0-7, t0 7, matrix buffers 2-3, which hold ct0 once the matrix is done
   //   column 3: c, w 0-7, NTT scratch
   localparam logic [DSA_SLOT_W-1:0] SLOT_C = 6'd3;
 
