@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - ``test:unit.fairness``: the weighted-fairness measurement at the scheduler misses the 5% target for weights 1 and 2, with worst window errors of 14.9% and 7.7%. A weight-1 queue has about 13 jobs in a window of 1,000 records, so one job more or less moves its share by several percent (the floor is worked out in the specification's Scheduling section).
-- ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 13.28% and 6.37% (``make perf``).
+- ``test:perf.fairness``: the window error at the top level misses 5% for weights 1 and 2, with worst errors of 15.32% and 6.12% (``make perf``).
 
 Failing proofs
 --------------
@@ -18,7 +18,7 @@ Missed targets
 --------------
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
-- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 13.28% for weight 1 and 6.37% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.25% or less.
+- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.32% for weight 1 and 6.12% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.63% or less. Before the refusal charge and the new pass and refill rules the same run gave 13.28% and 6.37%. The run has no refused or cancelled grant and every queue is backlogged from the start, so the rules differ only in its first grants and in the cycle of each refill decision, and weight 1 stays between the floors of 8.2% and 16.4% that job granularity sets.
 
 Not yet built
 -------------

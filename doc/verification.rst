@@ -429,14 +429,14 @@ Performance runs
      - Run time
    * - ``perf.fairness``
      - 16 queues with weights 1 to 8 twice, each posted 1.5 times its weighted share of 3,200 jobs plus 8, in turn KeyGen, Encaps and Decaps at all three parameter sets with the key in memory and in a slot, 100-cycle memory
-     - worst window error 13.28% (weight 1), 6.37% (2), 4.25% (3), 3.22% (4), 2.97% (5), 2.51% (6), 2.21% (7) and 1.85% (8), over 3,200 records and 2,201 windows, against 5%
+     - worst window error 15.32% (weight 1), 6.12% (2), 4.63% (3), 3.34% (4), 2.99% (5), 2.58% (6), 2.25% (7) and 1.76% (8), over 3,200 records and 2,201 windows, against 5%
      - 174 s, for 16.5 million cycles
    * - ``perf.throughput_sustained``
      - 320 ML-KEM-768 Encaps, 20 in each of the 16 queues, all posted at once, 100-cycle memory
      - 4,119 cycles a job, the mean spacing of the records after the first, against one per 5,500
      - 39 s, for 1.3 million cycles
 
-The run times were measured on this machine's shared cores, whose load varied between the runs, with each test run alone and with one simulator thread as ``make perf`` runs it. They include generating the cases and building the testbench. With both job contexts busy, the simulator ran the engine at about 95,000 cycles a second in ``perf.fairness``, so its 3,200 records took about three minutes.
+The run times were measured on this machine's shared cores, whose load varied between the runs, with each test run alone and with one simulator thread as ``make perf`` runs it. They include generating the cases and building the testbench. The fairness result was measured again after the refusal charge, by ``make perf`` on a loaded machine, where the test took 1,007 s, and the run times are those of the earlier runs. With both job contexts busy, the simulator ran the engine at about 95,000 cycles a second in ``perf.fairness``, so its 3,200 records took about three minutes.
 
 The fairness test computes the error of the Scheduling section of the specification. The records are taken in the order their write responses reach the engine, and for every window of 1,000 consecutive records among the first 3,200 the share of each queue's ``CYCLES`` is compared with its weight over the sum of all 16 weights. The test prints each weight's worst error over its two queues and all windows, and fails when one is above 5%. All 16 queues count as backlogged throughout every window, because every doorbell is written before the first record and the test fails when any queue's last descriptor has been fetched before the last record measured.
 
