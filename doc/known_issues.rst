@@ -18,7 +18,7 @@ Missed targets
 --------------
 
 - Fairness, every queue within 5% of its weighted share over every window of 1,000 jobs: the worst window error is 14.9% for weight 1 and 7.7% for weight 2 (16 backlogged queues, weights 1 to 8 twice, mixed operations, 4,000 records, measured at the scheduler by ``make test``, test ``unit.fairness``). Weights 3 to 8 stay within it, at 4.7%, 3.9%, 2.8%, 3.0%, 2.5% and 2.2%. Job granularity alone puts the floor for weight 1 between 8.2% and 16.4% and for weight 2 between 4.1% and 8.2%, so weight 1 cannot meet the target and weight 2 can only with a scheduler that knows the job lengths ahead.
-- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.32% for weight 1 and 6.12% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.63% or less. Before the refusal charge and the new pass and refill rules the same run gave 13.28% and 6.37%. The run has no refused or cancelled grant and every queue is backlogged from the start, so the rules differ only in its first grants and in the cycle of each refill decision, and weight 1 stays between the floors of 8.2% and 16.4% that job granularity sets.
+- Fairness of the whole engine, every queue within 5% of its weighted share over every window of 1,000 records: the worst window error is 15.32% for weight 1 and 6.12% for weight 2 (16 backlogged queues, weights 1 to 8 twice, every operation, parameter set and key source, 3,200 records, measured by ``make perf``, test ``perf.fairness``). Weights 3 to 8 stay within it, at 4.63% or less. Before the refusal charge and the new pass and refill rules the same run gave 13.28% and 6.37%. The run has no refused or cancelled grant and every queue is backlogged from the start, so by reasoning the rules differ only in its first grants and in the cycle of each refill decision, and weight 1 stays between the floors of 8.2% and 16.4% that job granularity sets.
 
 Not yet built
 -------------
