@@ -100,10 +100,9 @@ module dpq_dsa_seq_route
   logic                            drbg_q;
   logic       [               1:0] drbg_at_q;
 
-  // codec output runs: 0 to the sponge, 1 to the write engine
-  logic       [               1:0] codec_dest_q;
-  logic       [               1:0] codec_count_q;
-  logic                            codec_head_write;
+  // codec output run, to the sponge or to the write engine; the challenge and sigma never overlap
+  logic                            codec_q;
+  logic                            codec_write_q;
 
   sigma_e                          sigma_q;
 
@@ -139,10 +138,9 @@ module dpq_dsa_seq_route
   assign absorb_from_dma = live && sponge_q && absorb_q == ABSORB_FOLLOW &&
       follow_q == FOLLOW_DMA && read_q && dest_q == READ_TO_ABSORB;
   assign absorb_from_codec = live && sponge_q && absorb_q == ABSORB_FOLLOW &&
-      follow_q == FOLLOW_CODEC && codec_count_q != '0 && !codec_head_write;
+      follow_q == FOLLOW_CODEC && codec_q && !codec_write_q;
   assign write_from_seed = live && sigma_q == SIGMA_SEED;
-  assign write_from_codec = live && sigma_q == SIGMA_CODEC && codec_count_q != '0 &&
-      codec_head_write;
+  assign write_from_codec = live && sigma_q == SIGMA_CODEC && codec_q && codec_write_q;
 
   // seed reader, shared by the sponge and the sigma write
   assign seed_start = kec_take || sigma_start;
@@ -215,7 +213,6 @@ module dpq_dsa_seq_route
   assign cod_in.last = read_left_q == ROUTE_BEAT_W'(1);
 
   // codec output
-  assign codec_head_write = codec_dest_q[0];
   always_comb begin
     cod_out.ready = drain;
     if (absorb_from_codec) cod_out.ready = kec_absorb.ready;
@@ -224,7 +221,7 @@ module dpq_dsa_seq_route
   assign codec_fire  = cod_out.valid && cod_out.ready && live;
   assign codec_pop   = codec_fire && cod_out.last;
   assign codec_push  = codec_to_absorb || sigma_start;
-  assign codec_space = codec_count_q != 2'd2;
+  assign codec_space = !codec_q;
 
   // sigma to the write engine
   always_comb begin
@@ -260,7 +257,7 @@ module dpq_dsa_seq_route
   assign write_word[PORT_DRBG] = field_base(DSA_SEED_RND) + SEED_WORD_W'(drbg_at_q);
   assign write_data[PORT_DRBG] = drbg_data;
 
-  assign idle = !read_q && !drbg_q && codec_count_q == '0 && sigma_q == SIGMA_IDLE;
+  assign idle = !read_q && !drbg_q && !codec_q && sigma_q == SIGMA_IDLE;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -279,8 +276,8 @@ module dpq_dsa_seq_route
       read_at_q <= '0;
       drbg_q <= 1'b0;
       drbg_at_q <= '0;
-      codec_dest_q <= '0;
-      codec_count_q <= '0;
+      codec_q <= 1'b0;
+      codec_write_q <= 1'b0;
       sigma_q <= SIGMA_IDLE;
     end else begin
       // sponge
@@ -333,18 +330,13 @@ module dpq_dsa_seq_route
         if (drbg_done) drbg_q <= 1'b0;
       end
 
-      // codec output runs
-      if (codec_pop) begin
-        codec_dest_q <= {1'b0, codec_dest_q[1]};
-      end
+      // codec output run
       if (codec_push) begin
-        if (codec_count_q == 2'd0 || (codec_count_q == 2'd1 && codec_pop)) begin
-          codec_dest_q[0] <= sigma_start;
-        end else begin
-          codec_dest_q[1] <= sigma_start;
-        end
+        codec_q <= 1'b1;
+        codec_write_q <= sigma_start;
+      end else if (codec_pop) begin
+        codec_q <= 1'b0;
       end
-      codec_count_q <= codec_count_q + 2'(codec_push) - 2'(codec_pop);
 
       // sigma
       case (sigma_q)
