@@ -146,6 +146,8 @@ Units
 ``dpq_dsa_seq``
   Ports: ``job`` (``dpq_dsa_job_if.seq``), ``dma`` (``dpq_dsa_dma_if.seq``), ``dma_rd`` (snk), ``dma_wr`` (src), ``kec_cmd`` (``dpq_cmd_if.seq``), ``kec_absorb`` (src), ``kec_squeeze`` (snk), ``kec_stop`` (output), ``poly_cmd``, ``smp_cmd``, ``cod_cmd`` (``dpq_dsa_cmd_if.seq``), ``smp_bytes`` (src), ``smp_stop`` (input), ``cod_in`` (src), ``cod_out`` (snk), ``scrub_req`` (output), ``scrub_busy`` (input), and the DRBG port. The sequencer issues one microcoded program (``dpq_dsa_ucode_pkg``) in order for every parameter set and mode. A scoreboard with an entry per slot and per seed field holds a command back while a running command of another unit uses one of its slots or seed fields. It holds the seed registers and routes the byte streams between the DMA, the seed registers, the Keccak unit, the sampler and the codec. It counts kappa and the iterations, makes the one accept-or-reject decision at the end of each iteration, and scrubs before every status.
 
+  The program has 58 instructions, issued in order at most one every two cycles. Each unit has its own command queue, and so do the DMA read routing and the DRBG words. A command that conflicts with a command queued or running in another unit waits at issue, and one that conflicts only with a command of its own unit enters that unit's queue and is sent once the earlier command has ended. The matrix sampling runs two entries ahead of the multiply-adds in four matrix buffers, and cs2 and ct0 are double-buffered, so ML-DSA-87 uses 45 of the 48 slots. The setup ends with every unit idle and the sk check decided before the first iteration starts, so the setup's length does not depend on rho. DMA read beats pass through a register in the sequencer, so a beat that the DMA withdraws at a read error never reaches the Keccak unit or the codec ahead of their abort.
+
 ``dpq_keccak``
   The ML-KEM engine's Keccak unit, used unchanged. SHAKE128 squeezes one block of 168 bytes about every 25 cycles, because the next permutation runs while a block drains.
 
