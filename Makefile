@@ -21,8 +21,18 @@ LINT_BUILDS := default \
 
 all: lint test elab
 
-# everything CI runs, in order
-ci: lint elab test coverage formal mutants
+# everything CI runs: the proofs run beside the simulations, which use the other cores
+.PHONY: ci-sim ci-formal
+ci: lint elab
+	$(MAKE) -j2 ci-sim ci-formal
+
+ci-sim:
+	$(MAKE) test
+	$(MAKE) coverage
+	$(MAKE) mutants
+
+ci-formal:
+	$(MAKE) formal
 
 lint: lint-verilator lint-slang lint-format
 
