@@ -47,7 +47,7 @@ Units
   Ports: the flat AXI4-Lite subordinate ``s_axil_*``, ``qcfg`` (``dpq_qcfg_if.regs``), ``binding`` (``dpq_bind_if.regs``), ``irq``.
 
 ``dpq_sched``
-  Ports: ``qcfg`` (``dpq_qcfg_if.sched``), ``fetch_cmd`` (``dpq_dmacmd_if.req``), ``fetch_data`` (``dpq_stream_if.snk``), ``fetch_err``, ``key`` (``dpq_key_if.client``), ``job`` (``dpq_job_if.sched``), ``cpl`` (``dpq_cpl_if.sched``). The scheduler holds the descriptor fetch and its checks (``dpq_sched_fetch``, up to four queues' fetches outstanding, one per queue), the grant order (``dpq_sched_order``, a registered tree of the keys and the rotation of the first-job passes), the balances (``dpq_sched_deficit``, a pipeline for charges, corrections and refills) and a RAM of the held head descriptors, one per queue. ``dpq_sched`` itself keeps the queue state, the dispatch sequence, the key check and the record sources. A decision waits for the key tree to settle only after the scheduler's own dispatch, refusal, refill or balance update, including the clamp after a lower ``P_QUANTUM``, and the tree, registered at every level, names the largest key over the queues of 1 + log2(``NUM_QUEUES``) cycles before. An enable, doorbell or head fetch never delays a decision, because the grant is made only when its queue is still eligible. A freshly fetched head enters the tree once its key holds the head's own estimate, which is zero for a head that will be refused.
+  Ports: ``qcfg`` (``dpq_qcfg_if.sched``), ``fetch_cmd`` (``dpq_dmacmd_if.req``), ``fetch_data`` (``dpq_stream_if.snk``), ``fetch_err``, ``key`` (``dpq_key_if.client``), ``job`` (``dpq_job_if.sched``), ``cpl`` (``dpq_cpl_if.sched``). The scheduler holds the descriptor fetch and its checks (``dpq_sched_fetch``, up to four queues' fetches outstanding, one per queue), the grant order (``dpq_sched_order``, a registered tree of the keys and the rotation of the first-job passes), the balances (``dpq_sched_deficit``, a pipeline for charges, corrections and refills) and a RAM of the held head descriptors, one per queue. ``dpq_sched`` itself keeps the queue state, the dispatch sequence, the key check and the record sources. A decision waits for the key tree to settle only after the scheduler's own dispatch, refusal, refill or balance update, including the clamp after a lower ``P_QUANTUM``, and the tree, registered at every level, names the largest key over the queues of 1 + log2(``NUM_QUEUES``) cycles before. An enable, doorbell or head fetch never delays a decision, because the grant is made only when its queue is still eligible. A freshly fetched head enters the tree once its key holds the head's own estimate, which is the refusal charge of 1,024 cycles for a head found invalid at its fetch.
 
 ``dpq_dma_rd``
   Ports: ``fetch_cmd``, ``ctx0_cmd``, ``ctx1_cmd`` (``dpq_dmacmd_if.eng``), ``fetch_data``, ``ctx0_data``, ``ctx1_data`` (``dpq_stream_if.src``), ``fetch_err``, ``ctx_err[1:0]`` (high with a beat whose response was not OKAY), ``ctx_abort[1:0]`` (input), ``ctx_idle[1:0]`` (no request or response of the context left), and the AXI4 AR and R channels. Data of each requester comes out in request order.
