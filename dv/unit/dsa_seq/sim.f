@@ -19,3 +19,5 @@ rtl/dpq_dsa_seq.sv
 rtl/dpq_dsa_seq_chk.sv
 rtl/dpq_dsa_seq_queue_chk.sv
 dv/unit/dsa_seq/tb_dsa_seq.sv
+dv/formal/dpq_dsa_sig_gate_chk.sv
+dv/formal/dpq_dsa_one_status_chk.sv
