@@ -256,6 +256,43 @@ A refused descriptor was charged nothing and a grant cancelled by a disable cost
 
 Two further cases were found by the unit tests of this change, not by the review. A pass holder that disabled itself at each of its grants was picked again at once, because a cancelled grant leaves the pointer in place and kept the pass, so the rotation served nobody else (``unit.sched_spec``, ``disable_at_grant``). A pass now outlives one cancelled grant and is used by a second. The bound of row 35 does not cover grants made in rotation, which ignore the keys. Queues whose rings ran dry and were refilled received passes, and in an early version of ``top.refused_flood`` one took 32 grants between two dispatches of q against a bound of 26. The specification now limits the bound to a window opened by a grant of q by key and to grants made while no pass holder waits, and the test keeps its rings from running dry. Neither change was reviewed.
 
+The two rules of that paragraph, the pass that outlives one cancelled grant and the grant bound limited to windows opened by a grant by key, were then reviewed by a second reviewer, who had only the requirements and the Scheduling section and worked cases through them by hand. The rows are the findings with what the design and the specification now do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - Equal weights, queues 1 to 3 backlogged and in debt, queues 6 to 15 backlogged, the pointer before queue 4. Queues 4 and 5 hold passes and disable themselves at each grant, and after each cancel empty their ring and post the same head again. The re-post gave a new pass with both lives, and while one of the two re-armed the other waited, so the rotation granted them in turn with the pointer in place. No job started and no stated bound was broken, because the start bound counts jobs and the grant bound leaves out rotation grants.
+     - high
+     - Not fixed, listed in the known issues. The fix chosen counts cancelled grants per queue, with or without a pass, clears the count only when the head is dispatched or refused or the queue halts, and gives no pass from a re-post once the count has reached two. Advancing the pointer past a queue at its second cancel was not taken, because a count kept per pass never reaches two when the queue re-posts after every cancel. The fix passed the scheduler's unit and top-level tests but not the start-bound proof, whose induction step failed, so it was not taken in.
+     - None in the suite. A directed simulation of two such queues beside fourteen backlogged ones, three in debt, started no job in 100,000 cycles with the current design and dispatched every backlogged queue with the fix.
+   * - 38
+     - A force-disable reaches the scheduler between a pass holder's grant and its hand-off. A decision that read the queue's state from before the cancel would grant it again, so one disable would give two cancels, spend the pass and leave the queue behind by its key for 45 jobs where the start bound allows 15.
+     - medium
+     - None needed in the design. No decision is made while a grant is outstanding, and after a cancel the next decision waits until the cancel's charge has reached the view that it reads, so a stopped queue is not eligible in it. The Scheduling section now states this.
+     - A directed simulation, not yet in the suite, of a force-disable at the grant of a pass holder on an idle engine: one cancel and one charge of R over 2,000 cycles, and the job ran once after the enable
+   * - 39
+     - On an idle engine both contexts are free. A decision for the second context one cycle after a grant would read a state in which the granted head is still eligible and grant it again, either dispatching it twice or cancelling a grant for a cause outside the three listed.
+     - medium
+     - None needed in the design, which makes one grant at a time and holds the next decision until the outcome is in view. The Scheduling section now states that a granted queue takes part in no decision until its hand-off, refusal or cancel is in view.
+     - ``unit.sched`` and ``unit.sched_spec`` scoreboards (every head dispatched or refused once), and the simulation of row 38, which had both contexts free
+   * - 40
+     - "Backlogged", "eligible", "waiting" and "contender" did not mention the enable. Read literally, a disabled pass holder whose head was dropped still waited and stopped every grant while the rotation waited for its fetch, and a long disable broke the start bound.
+     - medium
+     - The section defines backlogged with the enable, force-disable and halt, so a stopped queue is none of these. A disabled queue keeps its pass, and a halt clears it. The start bound is counted from the moment the queue becomes backlogged, and again from a re-enable while the pass is held.
+     - ``unit.sched`` (``test_disable``, ``test_cancel_pass``), ``unit.sched_spec`` (``enable_toggle``), ``top.disable``, ``top.force_disable``. The start-bound proof judges only waits that begin on an empty ring, not those that begin at a re-enable.
+   * - 41
+     - The rotation has no bound in grants for a queue that is backlogged and not a newcomer. The start bound counts jobs, so a livelock of cancels like that of row 37 meets it without any job, and the start-bound proof would still pass.
+     - low
+     - None. No bound in grants is stated or proved. The case is listed in the known issues.
+     - Not covered
+
 ML-DSA signing engine
 ---------------------
 

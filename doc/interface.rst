@@ -210,12 +210,14 @@ Scheduling
 
 Queues share the engine by weighted deficit round-robin, charged in engine cycles. Each queue has a weight w (``P_WEIGHT``, 1 to 8) and a signed deficit. The deficit is kept per unit of weight, as a balance B equal to the deficit in cycles times 840/w (840 is the least common multiple of 1 to 8), so balances of queues with different weights compare directly and every charge is exact. B is zero after reset and after a restart, is 32 bits wide and saturates at -2^31.
 
+- A queue is backlogged while it is enabled, not force-disabled, not halting or halted, and has a descriptor posted or its head on chip. A queue that is not backlogged is neither eligible, a waiting pass holder nor a contender (below), so it takes part in no decision, and the rotation never waits for its head. A disable or force-disable drops its head from the chip, and the queue keeps its pass (below). A halt clears it.
 - A queue is eligible when it is backlogged, its head descriptor has been fetched, and its head is not held back. The head is held back while ``(Q_HEAD - Q_CPL_INDEX) mod 2^(n+1)`` is 2 or more (two descriptors dispatched or refused and without a record), while the head names a slot that an older in-flight job of the queue names, and while the head has ``FENCE`` and an older job of the queue is in flight.
 - Each eligible queue has a key K = B - (E/2) * 840/w, where E is the estimate of its head job (below). E is the refusal charge R (below) for a head that the fetch found invalid, which will be refused with ``DESC_INVALID``. A head that the slot check at dispatch refuses has the estimate of its operation, because that check comes after the grant. K is the balance the queue will have half-way through its head job, and it is compared exactly, as a 33-bit value. When a job context is free, the grant goes to the eligible queue with the largest K. Equal keys go to the first such queue after the last queue whose head was dispatched or refused, in queue-number order, with queue 0 first after reset. The keys are compared in a pipeline, so a grant considers only the queues that have been eligible for the last 2 + log2(``NUM_QUEUES``) cycles (6 with 16 queues), and a queue that has just become eligible can be passed over by one grant.
 - A job is charged at dispatch the constant estimate E of its operation, parameter set and key source, and the charge is corrected to its measured ``CYCLES`` when it ends, so B falls by E * 840/w at dispatch and by (``CYCLES`` - E) * 840/w at the end, with the w of the dispatch. ``CYCLES`` above 2^20 - 1 is charged as 2^20 - 1.
 - A grant that starts no job is charged R = 1,024 cycles once, and the charge is never corrected. This holds for a refused descriptor, whose record keeps ``CYCLES`` zero, and for a grant that is cancelled before its hand-off to a context because its queue was disabled, force-disabled or halted in between. B falls by R * 840/w, with the w of the head's key, which is the weight taken at the head's fetch. A disable, force-disable or halt that reaches the scheduler in the cycle of the hand-off cancels it, so no job starts and the grant is charged R.
 - When a context is free, at least one queue is eligible, and every eligible queue other than a waiting pass holder (below) is in debt (B below zero), every queue's balance gains 840 * ``P_QUANTUM`` (w times ``P_QUANTUM`` cycles). While no pass holder waits, the refill is made in place of a grant. While one waits, the refill is made together with the rotation grant, in the same decision, and neither is made while the rotation waits for a pass holder's head fetch. The refill follows the queues' state of two cycles before, as the rotation does. No refill or correction raises a balance above 840 * ``P_QUANTUM``, and a queue that is not backlogged is capped at zero by a refill. Becoming backlogged never raises a balance, so a queue cannot clear its debt by going idle. A refill adds the same amount to every eligible queue, so it never changes their order.
 - A queue receives a first-job pass when a descriptor is posted to its empty ring while it has no job in flight. The pass is kept until the queue's head is dispatched or refused, its ring is empty again, or it halts. It outlives one cancelled grant, and a second cancelled grant before the head is dispatched or refused uses it. A pass holder is waiting while it is backlogged, its head is not held back, and no contender has a heavier key weight. The contenders are the queues that are eligible or backlogged with no head on chip. The key weight of a queue with its head on chip is the weight taken at that head's fetch, and that of a queue with no head on chip is its ``P_WEIGHT``. A pass holder that is not waiting keeps its pass and competes by its key. While any pass holder is waiting, the keys are set aside and grants go in rotation: the grant goes to the first queue after the last queue whose head was dispatched or refused, in queue-number order, that is eligible and not in debt or is a waiting pass holder, and while that queue's head is still being fetched no grant is made. The rotation follows the queues' state of two cycles before, so here too a queue that has just become eligible or received its pass can be passed over by one grant.
+- Grants are made one at a time. After a grant no decision is made until the grant has been handed off, refused or cancelled, and then none until the change that this outcome makes to the pointer, the balances and the queue's head has reached the view that the decisions read. A granted queue therefore takes part in no decision until its outcome is in that view, even with both contexts free, and a head is never granted twice. A queue whose grant was cancelled because it stopped is not eligible in any decision while it stays stopped, so one disable, force-disable or halt cancels at most one grant.
 
 The estimates E are:
 
@@ -229,7 +231,7 @@ Decaps,    7,000   10,200  14,000
 key slot
 ========== ======= ======= ========
 
-Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, except that a balance above the new cap of 840 * ``P_QUANTUM`` is lowered to it at once. A change of a weight applies from the next charge and the next head fetch of the queue. With equal weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance, and with unequal weights the same holds while no contender has a heavier key weight. A queue that posts one descriptor each time it is idle therefore gets a pass for every job. Beside heavier contenders its pass does not wait and its debt holds it back.
+Each queue's head descriptor is kept on chip from its fetch to its dispatch or refusal. A descriptor counts as posted while ``(producer - Q_HEAD) mod 2^(n+1)`` is between 1 and 2^n. A descriptor whose fetch has been issued is dispatched or refused exactly once, whatever the producer index does meanwhile, unless its queue stops first. A change of ``P_QUANTUM`` applies from the next refill, except that a balance above the new cap of 840 * ``P_QUANTUM`` is lowered to it at once. A change of a weight applies from the next charge and the next head fetch of the queue. With equal weights, a queue that becomes backlogged with no job in flight and an empty ring has its head job started after at most one job from each other queue, whatever its balance, and with unequal weights the same holds while no contender has a heavier key weight. The count starts when the queue becomes backlogged. A disable ends it, and when the queue is enabled again while it still holds its pass, the count starts again at the enable. The bound does not hold for a queue whose pass was used by a second cancelled grant, until it receives a new pass. A queue that posts one descriptor each time it is idle therefore gets a pass for every job. Beside heavier contenders its pass does not wait and its debt holds it back.
 
 Grants that start no job are bounded by the keys. Take a queue q whose heads are jobs with estimate E_q and two consecutive dispatches of q, the first of them granted by key. Count the grants to another queue j between them that are made while q is eligible and considered and no pass holder waits, for a j that was considered at q's grant. Their number N_j is at most::
 
