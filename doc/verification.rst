@@ -194,7 +194,7 @@ Formal proofs
 
 ``make formal`` runs the proofs in ``dv/formal/`` with SymbiYosys, one ``.sby`` file per proof, at ``NUM_QUEUES`` = 4 and ``NUM_KEY_SLOTS`` = 16. The script ``dv/formal/run.sh`` fails the target unless every proof ends with PASS within ``FORMAL_TIMEOUT`` (1,800 s unless given), so a proof that errs, runs out of time or stays undecided fails too. A proof that is listed under "Failing proofs" in the known-issues list is run and reported without failing the target.
 
-Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. Every such checker is in the file list of its unit test: ``dpq_keystore_iso_chk`` in ``unit.keystore``, ``dpq_cpl_order_chk`` in ``unit.cpl``, ``dpq_sched_start_chk`` in ``unit.sched``, ``dpq_spad_iso_chk`` in ``unit.spad``, ``dpq_seq_iso_chk`` in ``unit.seq``, ``dpq_dma_wr_iso_chk`` in ``unit.dma`` and ``unit.cpl``, and ``dpq_regs_iso_chk`` in ``unit.regs``. The last three are in the top-level testbench's list as well, so ``make test`` and ``make coverage`` run every proof's properties in simulation. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
+Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the assumptions about its surroundings, and most have a checker module bound into the unit (``dpq_<unit>_*_chk.sv``) that states the property over helper registers. Under ``FORMAL`` a checker states each property as one expression. Otherwise it states the same property as a concurrent assertion, so that the checker can be bound into the unit testbenches. Every such checker is in the file list of its unit test: ``dpq_keystore_iso_chk`` in ``unit.keystore``, ``dpq_cpl_order_chk`` in ``unit.cpl``, ``dpq_sched_start_chk`` in ``unit.sched``, ``dpq_spad_iso_chk`` in ``unit.spad``, ``dpq_seq_iso_chk`` in ``unit.seq``, ``dpq_dma_wr_iso_chk`` in ``unit.dma`` and ``unit.cpl``, and ``dpq_regs_iso_chk`` in ``unit.regs``. The last three are in the top-level testbench's list as well, so ``make test`` and ``make coverage`` run every proof's properties in simulation. The checkers of the ML-DSA proofs follow the same rule: ``dpq_dsa_sig_gate_chk`` and ``dpq_dsa_one_status_chk`` are in ``unit.dsa_seq``, ``dpq_dsa_regs_secret_chk`` is in ``unit.dsa_regs``, and all three are in the list of the ML-DSA top-level testbench. A proof by induction ("prove") holds for every trace from reset, and its depth is the length of the base case. A bounded proof ("bmc") holds for traces up to its depth from reset. A cover run ("cover") passes when every cover statement of its harness is reached within its depth. RAM macros are replaced by cut points where a proof says so, which lets them return any value in any cycle, limited only by the assumptions stated below.
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +253,24 @@ Each proof has a harness (``fv_<unit>.sv``) that drives the unit and holds the a
      - 3
      - PASS
      - ``make formal``
+   * - ``dsa_sig_gate``: ``dma.wr_valid`` and ``dma_wr.valid`` are high only after the job's accepting decision and before its status, and never after a reject until the next accept. The decision is the sequencer's own, observed at its decision instruction
+     - ``dpq_dsa_seq``
+     - prove (k-induction)
+     - 4
+     - PASS
+     - ``make formal``
+   * - ``dsa_one_status``: ``job.done`` comes only in a job begun by ``job.start`` and at most once for it, ``job.busy`` is high exactly from the cycle after the start to the cycle of the done, and the done comes only after a ``scrub_req`` of the job whose ``scrub_busy`` was then seen high and low again
+     - ``dpq_dsa_seq``
+     - prove (PDR)
+     - unbounded
+     - PASS
+     - ``make formal``
+   * - ``dsa_regs_secret``: in every cycle ``s_axil_rdata`` and ``s_axil_rresp`` are the response that the register map gives for the last read carried out (zero before the first), computed from the checker's own copy of the register page, which it keeps from bus writes and from the public fields of ``job`` (``init_done``, ``done``, ``status``, ``detail``, ``iterations``), and every register of the file equals that copy. A structural check of ``dpq_dsa_top`` shows that once those fields and ``busy`` are cut, ``m_axi_rdata``, ``drbg_data``, the RAM macros and the seed registers are outside the input cone of ``s_axil_rdata``
+     - ``dpq_dsa_regs``, ``dpq_dsa_top``
+     - prove (k-induction)
+     - 2
+     - PASS
+     - ``make formal``
 
 The results in the table are those of ``make formal`` in the ``make ci`` run on the released tree (``FORMAL_JOBS`` at its default of half the cores, beside no other CI step), in which every proof passed: ``cpl_order`` in 16 s, ``dma_wr_iso`` in 417 s, ``keystore_iso`` in 83 s, ``regs_iso`` in 4 s, ``sched_start`` in 21 s, ``seq_iso`` in 68 s, ``seq_reach`` in 56 s, ``spad_iso_codec`` in 459 s and ``spad_iso_sampler`` in 477 s, most of the last two in their induction steps.
 
@@ -270,6 +288,14 @@ The write engine proof keeps one secret word for one source (context 0, context 
 
 The register file proof leaves every bus and status input free, with one reset at the start. The same checker runs in simulation.
 
+The ML-DSA proofs run at the engine's defaults (``MIN_LOOP_LIMIT`` = 814, ``AXI_DATA_WIDTH`` = 128). Each was run alone with ``sby`` on the committed tree: ``dsa_sig_gate`` in 33 s, ``dsa_one_status`` in 36 s and ``dsa_regs_secret`` in 123 s, about 100 s of which is the structural check. Their process times (28 s, 29 s and 119 s) are close to these, so each ran on about one core.
+
+The two sequencer proofs drive ``dpq_dsa_seq`` alone. The units, the DMA, the scratchpad and the register file are cut at its ports, so every input is free in every cycle, except that ``job.start`` comes only while ``job.busy`` is low and ``job.init_done`` is high, as the register file guarantees. The read port of the seed store, the command queues and the issue condition of the control module are cut points too, so any instruction may issue in any cycle and a unit may end any command at any time. The microcode table is kept, with its ROM mapped to logic, so the proofs follow the program's own loops, its decision and the jump back to the next iteration. The decision instruction executed with no failed check recorded (``flag_q`` low) is the accepting decision, and executed with one recorded it is a reject. Because the issue condition is cut, the proof does not show that the decision waits for every check of its iteration. The sequencer's own checker asserts that in simulation (``a_write_accepted`` in ``dpq_dsa_seq_chk``).
+
+The write gate proof needs invariants, which its checker asserts and the induction proves with the gate: the instruction register holds the kind, target and run bit of the instruction at ``pc``, a running program is past the decision exactly when its job has accepted, a job refused for its configuration ends before its first fetch, and the write command and the sigma stream are idle from the scrub on. Phase and stream state names are local to the control module and the stream router, so two small probe modules bound into them decode those names for the checker. The status proof needs no invariant of its own, as PDR finds one. Its checker follows the scrub as the sequencer does: ``scrub_busy`` must be seen high in the cycle of ``scrub_req`` or later, and then low.
+
+The register file proof checks the file against a register page that the checker keeps from the bus writes it sees, by the rules of the interface specification (refused writes, the busy rule of the job registers, the ``LOOP_LIMIT`` range, the sticky and W1C bits, ``CYCLES``), and from the public fields of ``job``, all left free. Only the cycle in which a write or read is carried out is taken from the file. Its structural check reads the whole ``dpq_dsa_top`` and first shows that ``m_axi_rdata``, ``drbg_data`` and the seed registers lie in the input cone of ``s_axil_rdata``, and then that none of them, nor any RAM macro, is left in it once the six public fields are cut. Those fields depend on secret data by the specification (which check rejects, how many iterations), and the check does not judge that.
+
 Not proved
 ~~~~~~~~~~
 
@@ -286,6 +312,8 @@ Not proved
 - That a scrub leaves nothing of a previous job in a partition, and the scratchpad checker's route assertions, which run in simulation only.
 - That every fetched descriptor gets a record. The completion unit proof shows that no record is written twice or out of order, not that a held record is written.
 - The completion unit and the scheduler together, and queue counts, slot counts and bus widths other than those above.
+- In the ML-DSA sequencer, that the decision waits for the end of every check of its iteration, that a started job ends at all (``dsa_one_status`` proves at most one status per start, not one), and that a scrub leaves the scratchpad and seed registers at zero. The proofs show only the order of the handshakes.
+- The ML-DSA register file at other values of ``MIN_LOOP_LIMIT`` and ``AXI_DATA_WIDTH``.
 
 Mutants
 -------
