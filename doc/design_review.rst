@@ -270,8 +270,8 @@ The two rules of that paragraph, the pass that outlives one cancelled grant and 
    * - 37
      - Equal weights, queues 1 to 3 backlogged and in debt, queues 6 to 15 backlogged, the pointer before queue 4. Queues 4 and 5 hold passes and disable themselves at each grant, and after each cancel empty their ring and post the same head again. The re-post gave a new pass with both lives, and while one of the two re-armed the other waited, so the rotation granted them in turn with the pointer in place. No job started and no stated bound was broken, because the start bound counts jobs and the grant bound leaves out rotation grants.
      - high
-     - Not fixed, listed in the known issues. The fix chosen counts cancelled grants per queue, with or without a pass, clears the count only when the head is dispatched or refused or the queue halts, and gives no pass from a re-post once the count has reached two. Advancing the pointer past a queue at its second cancel was not taken, because a count kept per pass never reaches two when the queue re-posts after every cancel. The fix passed the scheduler's unit and top-level tests but not the start-bound proof, whose induction step failed, so it was not taken in.
-     - None in the suite. A directed simulation of two such queues beside fourteen backlogged ones, three in debt, started no job in 100,000 cycles with the current design and dispatched every backlogged queue with the fix.
+     - Fixed. The scheduler counts cancelled grants per queue, with or without a pass, clears the count only when the head is dispatched or refused or the queue halts, and gives no pass from a re-post once the count has reached two. Advancing the pointer past a queue at its second cancel was not taken, because a count kept per pass never reaches two when the queue re-posts after every cancel. The start-bound proof needed one more invariant in its harness, proved with the rest, that a queue with cancelled grants counted still has its head posted.
+     - ``unit.sched_spec`` (``collusion``, two such queues beside fourteen backlogged ones, three in debt, every backlogged queue dispatched), ``make formal`` (``sched_start``)
    * - 38
      - A force-disable reaches the scheduler between a pass holder's grant and its hand-off. A decision that read the queue's state from before the cancel would grant it again, so one disable would give two cancels, spend the pass and leave the queue behind by its key for 45 jobs where the start bound allows 15.
      - medium

@@ -39,7 +39,6 @@ Weaknesses
 - The grant bound of the Scheduling section covers only grants made by key. While a pass holder waits, the rotation sets the keys aside, so queues that let their rings run dry and refill them get a pass each time and can take more grants between two dispatches of a backlogged queue than the bound gives. ``top.refused_flood`` keeps its rings from running dry for this reason.
 - The refused-descriptor tests reach the grant bound exactly: ``unit.sched_spec`` (``refused_flood``) saw 7 grants against a bound of 7 at equal weights and 10 against 10 at unequal weights, and ``top.refused_flood`` 5 against 5. ``top.refused_flood`` counts a grant by the write address of its record and a dispatch by the job's first read of ek, and cannot see whether the Encaps queue was eligible, so it counts every refusal between two starts. A few cycles more between a grant and its record could move one refusal into the next window.
 - A first-job pass outlives one cancelled grant and is used by a second, so that a queue that disables itself at each of its grants cannot hold the rotation. A queue disabled twice in the window between a grant and its hand-off loses its pass and waits by its key, without the start bound.
-- Two queues can hold the rotation so that no job starts. Each disables itself at its grant and then empties its ring and posts the same head again, which gives it a new pass with both of its cancels, and while one re-arms the other waits, so the pointer stays in place and the two are granted in turn. A tenant that owns two queues needs no partner. The fix, a count of cancelled grants kept per queue until its head is dispatched or refused, passed the scheduler's tests but not the start-bound proof (its induction step failed), so it is not in the design, and no test of the case is in the suite.
 - The rotation has no stated or proved bound in grants for a backlogged queue that is not a newcomer. The start bound counts jobs, so the start-bound proof (``make formal``, ``sched_start``) passes on a livelock of cancelled grants in which no job starts. The proof also assumes that software never moves a producer index back, so it covers neither re-posts nor a wait that begins at a re-enable.
 - In simulation the start-bound checker (``dpq_sched_start_chk``) judges only waits during which every weight is equal. The start bound at unequal weights for a queue that no contender outweighs rests on ``unit.sched_spec`` (``pass_weights``, one newcomer of weight 8 among queues of weights 1 to 4), and no test changes a weight while a pass holder waits.
 - The netlist of the whole design (``make synth``) is not proved equal to its RTL, only the routed units of ``make pnr`` are. ``make gate`` runs it through one top-level test and the reset check.

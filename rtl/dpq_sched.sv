@@ -21,6 +21,8 @@ module dpq_sched
   localparam int unsigned SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(ORDER_LATENCY);
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
+  localparam int unsigned CANCEL_W = 2;
+  localparam logic [CANCEL_W-1:0] PASS_CANCELS = CANCEL_W'(2);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -42,7 +44,7 @@ module dpq_sched
   logic [NUM_QUEUES-1:0] held_valid_q;
   head_t [NUM_QUEUES-1:0] head_info_q;
   logic [NUM_QUEUES-1:0] pass_q;
-  logic [NUM_QUEUES-1:0] pass_cancelled_q;
+  logic [NUM_QUEUES-1:0][CANCEL_W-1:0] cancels_q;
   logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] key_weight_q;
   logic [NUM_QUEUES-1:0] posted_prev_q;
   logic [NUM_QUEUES-1:0] quiet_prev_q;
@@ -566,7 +568,7 @@ module dpq_sched
       held_valid_q <= '0;
       head_info_q <= '0;
       pass_q <= '0;
-      pass_cancelled_q <= '0;
+      cancels_q <= '0;
       key_weight_q <= '0;
       posted_prev_q <= '0;
       quiet_prev_q <= '0;
@@ -583,8 +585,12 @@ module dpq_sched
 
         // first job posted to an empty ring with nothing in flight, kept until the head goes
         if (!posted[queue] || halting_q[queue] || halted_q[queue]) pass_q[queue] <= 1'b0;
-        else if (!posted_prev_q[queue] && quiet_prev_q[queue]) pass_q[queue] <= 1'b1;
-        if (!pass_q[queue]) pass_cancelled_q[queue] <= 1'b0;
+        else if (!posted_prev_q[queue] && quiet_prev_q[queue] && cancels_q[queue] != PASS_CANCELS)
+          pass_q[queue] <= 1'b1;
+
+        // Cancelled grants are counted per head and survive an emptied ring, with or without a
+        // pass. Otherwise a tenant that re-posts after each cancel would get a fresh pass each time.
+        if (halting_q[queue] || halted_q[queue]) cancels_q[queue] <= '0;
 
         // a stopped queue lets go of its held descriptor
         if (!running[queue]) held_valid_q[queue] <= 1'b0;
@@ -622,13 +628,14 @@ module dpq_sched
         head_q[cur_q] <= (head_q[cur_q] + 1'b1) & mask[cur_q];
         held_valid_q[cur_q] <= 1'b0;
         pass_q[cur_q] <= 1'b0;
+        cancels_q[cur_q] <= '0;
       end
 
-      // A pass outlives one cancelled grant. A cancel leaves the pointer in place, so a holder
-      // that stopped itself at every grant would otherwise be picked again each time.
-      if (cancel_go && pass_q[cur_q]) begin
-        if (pass_cancelled_q[cur_q]) pass_q[cur_q] <= 1'b0;
-        pass_cancelled_q[cur_q] <= 1'b1;
+      // A pass outlives one cancelled grant of the head. A cancel leaves the pointer in place, so
+      // a holder that stopped itself at every grant would otherwise be picked again each time.
+      if (cancel_go) begin
+        if (cancels_q[cur_q] != PASS_CANCELS) cancels_q[cur_q] <= cancels_q[cur_q] + 1'b1;
+        if (cancels_q[cur_q] != '0) pass_q[cur_q] <= 1'b0;
       end
 
       if (fetch_fault) begin

@@ -318,6 +318,12 @@ module fv_sched
         assert (dut.u_order.key_weight_q[q] == dut.u_order.key_weight_q[0]);
       end
 
+      // cancelled grants are counted only while the head is posted, as no producer moves back
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (dut.cancels_q[q] <= dut.PASS_CANCELS);
+        assert (dut.cancels_q[q] == '0 || (posted[q] && dut.posted_prev_q[q]));
+      end
+
       // ring indices
       for (int q = 0; q < NUM_QUEUES; q++) begin
         assert (cpl_index[q] == (cpl_index[q] & mask[q]));

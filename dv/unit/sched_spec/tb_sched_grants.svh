@@ -464,3 +464,134 @@ task automatic case_paced_refill();
   wait_idle();
   $display("case paced_refill: %0d errors", errors - errors_at_start);
 endtask
+
+// Two colluding queues disable themselves at each of their grants, then empty their ring and
+// post the same head again, beside backlogged queues of which queues 1 to 3 are in debt. A
+// re-post after the head's two cancelled grants brings no new pass, so the rotation cannot be
+// held by the two, and every backlogged queue keeps being dispatched.
+bit collude_on;
+logic [NUM_QUEUES-1:0] colluder;
+
+always @(negedge clk) begin
+  if (rst_n && collude_on && dut.grant_go && colluder[dut.order_pick]) begin
+    automatic int queue = int'(dut.order_pick);
+    enable[queue] = 1'b0;
+    refetch_ok[queue] = 1;
+    fork
+      begin
+        @(negedge clk);
+        enable[queue]   = 1'b1;
+        doorbell[queue] = qcfg.head[queue];
+        repeat (3) @(negedge clk);
+        doorbell[queue] = IDX_W'(producer[queue]);
+      end
+    join_none
+  end
+end
+
+task automatic case_collusion();
+  int errors_at_start = errors;
+  int debtors = 3;
+  int window = 100000;
+  int least_dispatches = 3;
+  int mark;
+  int cancels_before;
+  int per_queue[NUM_QUEUES];
+  bit stop_feeding;
+  reset_all();
+  wait_init();
+  stop_feeding = 0;
+  colluder = '0;
+  colluder[4%NUM_QUEUES] = 1'b1;
+  colluder[5%NUM_QUEUES] = 1'b1;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) enable[queue] = 1'b1;
+
+  // jobs far past their estimate leave the first queues in debt
+  for (int queue = 1; queue <= debtors; queue++) post(queue, job_desc(queue, 2, 1), 10000);
+  for (int queue = 1; queue <= debtors; queue++) wait_done(queue);
+
+  collude_on = 1;
+  cancels_before = cancels_seen;
+  fork
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      automatic int feeder = queue;
+      if (colluder[feeder]) post(feeder, job_desc(feeder, 2, 1), 1000);
+      else
+        fork
+          while (!stop_feeding) post(feeder, job_desc(feeder, 2, 1), 1000);
+        join_none
+    end
+  join_none
+  repeat (20000) @(negedge clk);
+  mark = started_log_queue.size();
+  repeat (window) @(negedge clk);
+  foreach (per_queue[i]) per_queue[i] = 0;
+  for (int entry = mark; entry < started_log_queue.size(); entry++) begin
+    per_queue[started_log_queue[entry]]++;
+  end
+  collude_on   = 0;
+  stop_feeding = 1;
+  disable fork;
+
+  $display("collusion: %0d grants cancelled, %0d jobs started in %0d cycles",
+           cancels_seen - cancels_before, started_log_queue.size() - mark, window);
+  for (int queue = 0; queue < NUM_QUEUES; queue++)
+    $display("collusion: queue %0d dispatched %0d times", queue, per_queue[queue]);
+  for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+    if (colluder[queue]) continue;
+    checks++;
+    if (per_queue[queue] < (queue <= debtors ? 1 : least_dispatches))
+      fail($sformatf(
+           "collusion: backlogged queue %0d dispatched %0d times in %0d cycles",
+           queue,
+           per_queue[queue],
+           window
+           ));
+  end
+  for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+    enable[queue] = 1'b1;
+    ring_doorbell(queue);
+  end
+  wait_idle();
+  $display("case collusion: %0d errors", errors - errors_at_start);
+endtask
+
+// A force-disable that reaches the scheduler between a pass holder's grant and its hand-off, on
+// an idle engine with both contexts free. The grant is cancelled once and charged R once, and
+// the head is not granted again while the queue stays disabled. Once enabled, it runs once.
+task automatic case_force_disable_once();
+  int errors_at_start = errors;
+  int queue = 7 % NUM_QUEUES;
+  int cancels_before;
+  longint balance_before;
+  longint balance_after;
+  reset_all();
+  wait_init();
+  enable[queue] = 1'b1;
+  post(queue, job_desc(queue, 2, 1), 2000);
+  while (!(dut.grant_go && int'(dut.order_pick) == queue)) @(negedge clk);
+  balance_before = longint'(dut.balance[queue]);
+  cancels_before = cancels_seen;
+  force_disable[queue] = 1'b1;
+  refetch_ok[queue] = 1;
+  repeat (2000) @(negedge clk);
+  balance_after = longint'(dut.balance[queue]);
+  checks++;
+  if (cancels_seen - cancels_before != 1 || handed[queue] != 0)
+    fail($sformatf(
+         "force_disable_once: %0d grants cancelled and %0d jobs started while disabled",
+         cancels_seen - cancels_before,
+         handed[queue]
+         ));
+  if (balance_before - balance_after != longint'(REFUSE_CYCLES) * dpq_sched_pkg::WEIGHT_LCM)
+    fail($sformatf(
+         "force_disable_once: balance fell by %0d, expected %0d",
+         balance_before - balance_after,
+         longint'(REFUSE_CYCLES) * dpq_sched_pkg::WEIGHT_LCM
+         ));
+  force_disable[queue] = 1'b0;
+  wait_done(queue);
+  checks++;
+  if (handed[queue] != 1) fail("force_disable_once: the job did not run once enabled");
+  $display("case force_disable_once: %0d errors", errors - errors_at_start);
+endtask

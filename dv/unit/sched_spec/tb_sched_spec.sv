@@ -160,6 +160,8 @@ module tb_sched_spec
     case_disable_at_handoff();
     case_pass_weights();
     case_paced_refill();
+    case_collusion();
+    case_force_disable_once();
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS: %0d checks", checks);
     $finish;
