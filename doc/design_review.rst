@@ -276,7 +276,7 @@ The two rules of that paragraph, the pass that outlives one cancelled grant and 
      - A force-disable reaches the scheduler between a pass holder's grant and its hand-off. A decision that read the queue's state from before the cancel would grant it again, so one disable would give two cancels, spend the pass and leave the queue behind by its key for 45 jobs where the start bound allows 15.
      - medium
      - None needed in the design. No decision is made while a grant is outstanding, and after a cancel the next decision waits until the cancel's charge has reached the view that it reads, so a stopped queue is not eligible in it. The Scheduling section now states this.
-     - A directed simulation, not yet in the suite, of a force-disable at the grant of a pass holder on an idle engine: one cancel and one charge of R over 2,000 cycles, and the job ran once after the enable
+     - ``unit.sched_spec`` (``force_disable_once``): a force-disable at the grant of a pass holder on an idle engine gives one cancel and one charge of R, and the job runs once after the enable
    * - 39
      - On an idle engine both contexts are free. A decision for the second context one cycle after a grant would read a state in which the granted head is still eligible and grant it again, either dispatching it twice or cancelling a grant for a cause outside the three listed.
      - medium
