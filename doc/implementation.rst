@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. Every row is from one run of ``make pnr`` (two units at a time, two cores each) on the released RTL and settings, which took 56 minutes beside other jobs and passed. In that run the router ended with no violation in both units that carry the repair hook, so the hook found nothing to repair.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. Every row but the scheduler's is from one run of ``make pnr`` (two units at a time, two cores each) on the released RTL and settings, which took 56 minutes beside other jobs and passed. The scheduler's row is from ``make pnr-dpq_sched`` after its last change (the charge for grants that start no job, the waiting rule of the first-job pass and the count of cancelled grants), which passed. The other units' RTL has not changed since the full run. In that run the router ended with no violation in both units that carry the repair hook, so the hook found nothing to repair.
 
 =============  =================  ==============  ======  ======  ===  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed  DRC  WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -24,7 +24,7 @@ dpq_keccak     18409              27681           0       yes     0    33 / 0   
 dpq_poly       9324               13221           0       yes     0    213 / 0                  90 / 0                  671 / 0                  16 / 0                  equivalent
 dpq_dma_rd     12810              23515           2       yes     0    296 / 0                  40 / 0                  824 / 0                  14 / 0                  equivalent (x as any value)
 dpq_dma_wr     19871              36612           0       yes     0    273 / 0                  87 / 0                  707 / 0                  18 / 0                  equivalent (x as any value)
-dpq_sched      37025              60874           0       yes     0    33 / 0                   48 / 0                  793 / 0                  18 / 0                  equivalent (x as any value)
+dpq_sched      38259              65019           0       yes     0    73 / 0                   49 / 0                  800 / 0                  17 / 0                  equivalent (x as any value)
 dpq_spad       25537              62378           32      yes     0    55 / 0                   40 / 0                  633 / 0                  19 / 0                  equivalent
 dpq_seq_ctx    5520               10408           0       yes     0    392 / 0                  64 / 0                  772 / 0                  18 / 0                  equivalent (x as any value)
 dpq_seed       14544              25931           0       yes     0    279 / 0                  101 / 0                 694 / 0                  20 / 0                  equivalent
@@ -51,7 +51,7 @@ The port delays are taken from the clock's edge at the unit's clock pin, while t
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The release run gave 193,585 cells, 38,990 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 44 ps to spare. The latest path runs in the scheduler's balance arithmetic, from the share register to the product register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 715 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
+``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The run after the scheduler's last change gave 193,857 cells, 39,172 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 17 ps to spare (44 ps in the release run). The latest path runs in the scheduler's balance arithmetic, from the product register to the sum register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 709 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
 
 Gate-level simulation
 ---------------------
@@ -61,12 +61,19 @@ Gate-level simulation
 ===========  ==========================================================================================  ==========================  ========
 test         check                                                                                       result                      run time
 ===========  ==========================================================================================  ==========================  ========
-encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,668 cycles          8 s
-reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     3 s
+encaps768    the top-level test of ML-KEM-768 Encaps, with the script and expected values of the model    pass, 5,664 cycles          23 s
+reset_x      after a 16-cycle reset from unknown values, the AXI valid and ready outputs, ``irq`` and     pass, 1,584 cycles, 309     13 s
              ``drbg_ready`` known in every cycle, and once ``INIT_DONE`` is set, every register of        reads
              the 16 queue pages and of the privileged page read back with known data and response
 ===========  ==========================================================================================  ==========================  ========
 
-The table's figures are from the last run of ``make gate``, on the netlist of the design as it stands. An earlier run of the whole target took 20 s with the netlist already in place, and a first run beside a layout job took 57 s. The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
+The table's figures are from the last run of ``make gate``, on the netlist of the design after the scheduler's last change, in which ``encaps768`` took 5,664 cycles. An earlier run of the whole target took 20 s with the netlist already in place, and a first run beside a layout job took 57 s. The netlist takes no parameters, so ``dv/gate/dpq_top_gate.sv`` stands in for ``dpq_top`` around it, takes the testbench's parameters and refuses any build but the default. With ``GATE_LEVEL`` defined, the script command ``in_debt`` of the top-level testbench, which reads the scheduler's internals, fails. ``tb_gate_reset`` fails a netlist whose control outputs are known before the first clock edge, because such a run did not start from unknown values. A copy of the netlist with one ``irq`` output left undriven was run through it and failed, as a check of the testbench.
 
 The fast corner's library has one timing group of the XOR and XNOR cells that the slow corner's lacks. The timer passes that group by and times those cells at the fast corner by their state-dependent groups.
+
+ML-DSA signing engine
+---------------------
+
+``make synth-dsa`` synthesizes the ML-DSA signing engine's default build (``dpq_dsa_top``, 128-bit bus) as one netlist at the slow corner, under the same ``syn/constraints.sdc``. It gave 119,544 cells, 21,989 of them registers, with 50 ``fakeregfile_128x64`` macros (48 in the scratchpad's eight banks and 2 in the DMA read buffer), and met the 1876 ps clock with 49 ps to spare by the synthesis estimate of the layout. The latest path runs in a butterfly of the polynomial unit, from the twiddle factor register into the first partial-product register of the modular multiplier. By its own estimate without loads a build for speed would have about 722 ps to spare. The timing-critical units were also synthesized alone before they were wired in, each meeting the clock by the same estimate: the polynomial unit with 6 ps to spare (latest path in the first multiplier stage), the codec with 30 ps (the Decompose quotient stage, the multiply by 11,275), the sampler, the scratchpad, the DMA and the register file. These unit runs used throwaway wrappers and are not make targets.
+
+The ML-DSA engine has not been laid out, and its netlist has not been run at gate level or proved equal to its RTL. ``make pnr`` and ``make gate`` take the ML-KEM engine only.
