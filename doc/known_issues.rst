@@ -23,7 +23,8 @@ Missed targets
 Not yet built
 -------------
 
-None. Every feature of the requirements is built.
+- The first-order masked ML-KEM decapsulation datapath, the second companion block of the requirements, is not built.
+- The ML-DSA signing engine has not been laid out, run at gate level or proved equal to a netlist. ``make pnr``, ``make gate`` and the equivalence checks take the ML-KEM engine only. Its default build is synthesized and timed as a whole by ``make synth-dsa`` (Implementation, section "ML-DSA signing engine").
 
 Weaknesses
 ----------
@@ -62,3 +63,21 @@ Weaknesses
 - The write engine's isolation proof (``dma_wr_iso``) is bounded at 8 cycles from reset, which does not reach a full burst. With its invariants the induction step stayed undecided, after 15 minutes at depth 3 and 10 minutes at depth 2, so longer traces rest on the simulation checker.
 - The isolation proofs of the key store, scratchpad, sequencer, write engine and register file are joined only by matching one proof's assumptions with another's properties. The read engine, the data kept inside the datapath units between commands, the scheduler's hand-off and the top-level connections are not proved (Verification, section "Not proved", lists each path).
 - In simulation the write engine checker compares a context's ``AWUSER`` with its job's queue only while the context's commands keep one queue between idle periods. The DMA unit test gives one context commands of several queues without idling, and those bursts are not checked.
+
+ML-DSA signing engine
+~~~~~~~~~~~~~~~~~~~~~
+
+- The ct0 check cannot reject on its own at ML-DSA-65 and ML-DSA-87, because the norm of ct0 is at most tau times 2^12 (200,704 and 245,760), below gamma2 (261,888). The test plan's case of an iteration rejected by the ct0 check alone therefore exists only at ML-DSA-44. The search of ``dv/model/dsa_search.py`` found no key from KeyGen for that case at ML-DSA-44, nor for the hint-count case alone at ML-DSA-65, so both use a key from KeyGen with t0 replaced, which verifies under no public key. Their signatures are checked against the model only.
+- The case that needs the most iterations is the largest of the messages searched (31, 44 and 28 iterations at ML-DSA-44, -65 and -87 over 2,000 signatures each), not a bound.
+- A SampleInBall that runs short of positions in its two SHAKE256 blocks rejects its iteration, as the specification gives, with a probability below 2^-250. Only ``unit.dsa_sampler`` reaches this path, with a crafted byte stream. No top-level test does.
+- One ExpandA entry takes 143 cycles from the sampler's command to its ``done`` (``unit.dsa_sampler``), against about 125 in the plan, because each sponge absorbs its seed and runs its first permutation after the previous squeeze has ended. The iteration budgets are still met (README, "Measured results").
+- The scratchpad's ``ready`` of a codec or sampler lane depends on the same cycle's requests of the polynomial unit and of the lanes above it, and ``scrub_busy`` follows ``scrub_req`` in the same cycle. A client whose ``valid`` depended on its own ``ready`` would close a loop. No client does, and ``make elab`` finds no loop.
+- The register file decodes a write and raises ``job.abort`` in the cycle the address and data are taken, straight from the AXI4-Lite inputs. Synthesized alone it met the clock with 3 ps to spare by the synthesis estimate. The whole engine meets it with 49 ps (``make synth-dsa``).
+- After a bus error the DMA takes no new request until the sequencer's abort and the end of every outstanding transaction, so it relies on the sequencer always raising the abort.
+- The codec's ``flag`` for an aborted command is 1 for ``UNPACK_ETA``, ``CHECK_Z`` and ``HINT`` and 0 for the others, which the units document does not give. An unknown operation code ends at once in the codec and the polynomial unit, and no test drives one.
+- The top-level testbench accepts a ``CYCLES`` that counts the span between the ``START`` write and the status with or without one of its ends, fixed by the first job of a test, because the specification counts cycles from the one in which the write is carried out, which the ports do not show. Its AXI checker allows a new address in the one cycle after an error response.
+- Hedged jobs that may end before their first iteration (``SK_INVALID``, read errors) are run deterministic in the top-level tests, because a DRBG word on offer cannot be withdrawn, so the DRBG words of such jobs are not checked.
+- The resets in the loop and in the sigma write of ``dsa.reset_loop`` and ``dsa.reset_sigma`` are timed from an earlier run of the same job. Nothing at the ports confirms that a reset landed in the loop rather than next to it.
+- The proofs ``dsa_sig_gate`` and ``dsa_one_status`` cut the sequencer's issue condition, so they do not show that the accepting decision waits for every check of its iteration, nor that a started job ends at all. The sequencer's checker asserts the first in simulation (``a_write_accepted``).
+- Two runs of the same test at once share ``build/test/<test>``, so their files overwrite each other. CI runs each test once.
+
