@@ -338,10 +338,11 @@ task automatic case_pass_weights();
     int mark;
     int most;
     int per_queue[NUM_QUEUES];
+    int others;
     reset_all();
     wait_init();
     stop_feeding = 0;
-    int others = (round == 0) ? 6 : 3;
+    others = (round == 0) ? 6 : 3;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       weight[queue] = (round == 0) ? 4'(1 + queue % 4) : 4'd8;
       enable[queue] = 1'b1;
