@@ -31,8 +31,9 @@ ci-sim:
 	$(MAKE) coverage
 	$(MAKE) mutants
 
+# beside the simulations a proof takes longer than alone, so its time limit is doubled
 ci-formal:
-	$(MAKE) formal
+	FORMAL_TIMEOUT=3600 $(MAKE) formal
 
 lint: lint-verilator lint-slang lint-format
 
