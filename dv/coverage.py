@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Measure line and branch coverage of the RTL by running every testbench in Verilator.
 
-Each unit testbench and the top-level testbench is built once with line
-coverage and the checkers' cover properties, and each of its tests is run on
-the cases that dv/run_tests.py would generate. The counts are merged, and
-the RTL under rtl/ (checkers and macro models aside) is reported per file,
-per unit and in total against the required 90% of lines and of branches.
+Each unit testbench and the top-level testbenches of the ML-KEM and ML-DSA
+engines are built once with line coverage and the checkers' cover properties,
+and each of their tests is run on the cases that dv/run_tests.py would
+generate. The counts are merged, and the RTL under rtl/ (checkers and macro
+models aside) is reported per file, per unit and per block against the
+required 90% of lines and of branches. A block is the file list it ships, so
+a file of both lists (dpq_keccak, say) counts in both.
 """
 
 import argparse
@@ -14,6 +16,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -24,6 +27,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 REQUIRED = 90.0
+BLOCKS = {"ML-KEM (dpq_top)": ROOT / "rtl" / "dpq_top.f",
+          "ML-DSA (dpq_dsa_top)": ROOT / "rtl" / "dpq_dsa_top.f"}
 TIMEOUT_S = 1200
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "-o", "sim"]
@@ -40,15 +45,20 @@ def filelist_sources(filelist):
     return sources
 
 
+def top_bench(name):
+    return name.split("-", 1)[0] in ("top", "dsa")
+
+
 def benches():
     found = {}
-    for test in run_tests.unit_tests() + run_tests.top_tests():
+    for test in run_tests.unit_tests() + run_tests.top_tests() + run_tests.dsa_tests():
         params = test.get("params", [])
-        bench = "top" if test["kind"] == "top" else test["name"]
+        # top.NAME and dsa.NAME share the testbench of their block
+        bench = test["name"].split(".", 1)[0] if test["kind"] == "top" else test["name"]
         bench += "".join(f"-{param}" for param in params)
         found.setdefault(bench, {"name": bench, "filelist": test["filelist"], "top": test["top"],
                                  "params": params, "tests": []})["tests"].append(test)
-    return sorted(found.values(), key=lambda b: (not b["name"].startswith("top"), b["name"]))
+    return sorted(found.values(), key=lambda b: (not top_bench(b["name"]), b["name"]))
 
 
 def build(bench, jobs):
@@ -60,12 +70,16 @@ def build(bench, jobs):
     started = time.time()
     with (work / "build.log").open("w") as log:
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT_S)
-            ok = result.returncode == 0 and (work / "obj" / "sim").exists()
-        except subprocess.TimeoutExpired:
-            log.write("time-out\n")
-            ok = False
+            # a group of its own, so that a time-out also stops the compiler jobs it started
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                ok = process.wait(timeout=TIMEOUT_S) == 0 and (work / "obj" / "sim").exists()
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                log.write("time-out\n")
+                ok = False
         except OSError as error:
             log.write(f"{error}\n")
             ok = False
@@ -82,7 +96,7 @@ def run(bench, test, seed):
         if test["kind"] == "top":
             case = test.get("case") or next(a[len("+test="):] for a in test["args"]
                                             if a.startswith("+test="))
-            prepare = [ROOT / "dv" / "tb" / "cases.py", case, work] + test.get("params", [])
+            prepare = [test["dir"] / "cases.py", case, work] + test.get("params", [])
         else:
             gen = test["dir"] / "gen.py"
             prepare = [gen, work] if gen.exists() else None
@@ -183,7 +197,7 @@ def unit_of(path, unit_sources):
         owners.remove("seq")
     if len(owners) == 1:
         return owners[0]
-    return "shared" if owners else "top"
+    return "shared" if owners else name[len("dpq_"):]
 
 
 def percent(hit, total):
@@ -213,9 +227,10 @@ def main():
         errors.append(f"partial run: only the testbenches matching '{options.only}'")
     status = []
     built = {}
+    # each build runs its own compiler jobs, so half as many builds as jobs keep the machine busy
     build_jobs = max(2, options.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {pool.submit(build, b, build_jobs if b["name"].startswith("top") else 2): b
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as pool:
+        futures = {pool.submit(build, b, build_jobs if top_bench(b["name"]) else 2): b
                    for b in all_benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
@@ -300,13 +315,14 @@ def main():
             branches[path][1] += 1
 
     unit_sources = {b["name"][len("unit."):]: set(filelist_sources(b["filelist"]))
-                    for b in all_benches if not b["name"].startswith("top")}
+                    for b in all_benches if not top_bench(b["name"])}
     compiled = set()
     for bench in all_benches:
         if built[bench["name"]]:
             compiled.update(filelist_sources(bench["filelist"]))
-    shipped = [s for s in filelist_sources(ROOT / "rtl" / "dpq_top.f") if measured_file(s)]
-    for source in shipped:
+    blocks = {name: [s for s in filelist_sources(filelist) if measured_file(s)]
+              for name, filelist in BLOCKS.items()}
+    for source in sorted(set().union(*blocks.values())):
         if source not in compiled:
             errors.append(f"{source} was not compiled by any testbench that built, so it is "
                           f"not measured")
@@ -327,6 +343,19 @@ def main():
     rows += ["", "Per unit:", header]
     rows += [format_row(unit, units[unit]) for unit in sorted(units)]
     rows += ["", format_row("total", total)]
+    rows += ["", "Per block (the measured files of its file list):", header]
+    block_totals = {}
+    for block, sources in blocks.items():
+        figures = [0, 0, 0, 0]
+        for source in sources:
+            source_lines = lines.get(source, {})
+            source_branches = branches.get(source, [0, 0])
+            figures[0] += sum(source_lines.values())
+            figures[1] += len(source_lines)
+            figures[2] += source_branches[0]
+            figures[3] += source_branches[1]
+        block_totals[block] = figures
+        rows.append(format_row(block, figures))
     report += rows
     silent = sorted(s for s in compiled
                     if measured_file(s) and s not in lines and s not in branches)
@@ -364,18 +393,20 @@ def main():
     report += ["", f"Excluded: {excluded_points} points under {len(exclusions)} entries of "
                f"dv/{EXCLUSIONS.name}"]
     report += ["", f"Required: {REQUIRED:.0f}% of lines and {REQUIRED:.0f}% of branches"]
-    for name, hit, count in (("line", total[0], total[1]), ("branch", total[2], total[3])):
-        figure = percent(hit, count)
-        if not count:
-            report.append(f"{name} coverage: nothing was measured")
-            errors.append(f"no {name} was measured")
-        elif figure < REQUIRED:
-            needed = -(-int(REQUIRED * count) // 100) - hit
-            report.append(f"{name} coverage {figure:.1f}% is {REQUIRED - figure:.1f} points short "
-                          f"of {REQUIRED:.0f}% ({needed} more of {count} {name}s needed)")
-            errors.append(f"{name} coverage {figure:.1f}% is below {REQUIRED:.0f}%")
-        else:
-            report.append(f"{name} coverage {figure:.1f}% meets {REQUIRED:.0f}%")
+    for block, figures in block_totals.items():
+        for name, hit, count in (("line", *figures[0:2]), ("branch", *figures[2:4])):
+            figure = percent(hit, count)
+            if not count:
+                report.append(f"{block} {name} coverage: nothing was measured")
+                errors.append(f"no {name} of {block} was measured")
+            elif figure < REQUIRED:
+                needed = -(-int(REQUIRED * count) // 100) - hit
+                report.append(f"{block} {name} coverage {figure:.1f}% is "
+                              f"{REQUIRED - figure:.1f} points short of {REQUIRED:.0f}% "
+                              f"({needed} more of {count} {name}s needed)")
+                errors.append(f"{block} {name} coverage {figure:.1f}% is below {REQUIRED:.0f}%")
+            else:
+                report.append(f"{block} {name} coverage {figure:.1f}% meets {REQUIRED:.0f}%")
     if errors:
         report += ["", "Failed:"] + ["  " + e for e in errors]
     report.append("")
