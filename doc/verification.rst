@@ -1,7 +1,7 @@
 Verification
 ============
 
-The design is checked against one transaction-level model (``dv/model``), written in Python from FIPS 203 and the specification. The top-level tests take their expected values from the model. The unit testbenches take them from the model, from an independent implementation (hashlib for SHA-3 and SHAKE in ``unit.keccak`` and ``unit.sampler``, a NumPy schoolbook negacyclic convolution for ring products in ``unit.poly``), or from a reference written in the testbench from the specification. The model's own ML-KEM results are checked against the ``openssl`` command. ``make ci`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``, ``make formal`` and ``make mutants`` in that order.
+Each block is checked against one transaction-level model in ``dv/model``, written in Python from its FIPS standard and its specification: ``mlkem.py`` and ``engine.py`` for the ML-KEM engine, ``mldsa.py`` and ``dsa_engine.py`` for the ML-DSA signing engine. Most of this page covers the ML-KEM engine, and the last section covers the ML-DSA engine. The top-level tests take their expected values from the model. The unit testbenches take them from the model, from an independent implementation (hashlib for SHA-3 and SHAKE in ``unit.keccak`` and ``unit.sampler``, a NumPy schoolbook negacyclic convolution for ring products in ``unit.poly``), or from a reference written in the testbench from the specification. The model's own ML-KEM results are checked against the ``openssl`` command. ``make ci`` runs ``make lint`` and ``make elab``, and then ``make test``, ``make coverage`` and ``make mutants`` in that order beside ``make formal``.
 
 Every figure in this document names the make target that measured it. Unless a section says otherwise, the figures come from runs made before the last change to the RTL. That change holds the ready outputs of the DMA engines' command ports, of the write engine's record port and of the completion unit's input low during reset, and writes the lookup of the scheduler's charge table as a ``case`` with the same mapping. The formatting of every SystemVerilog file that followed it changed only white space.
 
@@ -469,3 +469,43 @@ The run times were measured on this machine's shared cores, whose load varied be
 The fairness test computes the error of the Scheduling section of the specification. The records are taken in the order their write responses reach the engine, and for every window of 1,000 consecutive records among the first 3,200 the share of each queue's ``CYCLES`` is compared with its weight over the sum of all 16 weights. The test prints each weight's worst error over its two queues and all windows, and fails when one is above 5%. All 16 queues count as backlogged throughout every window, because every doorbell is written before the first record and the test fails when any queue's last descriptor has been fetched before the last record measured.
 
 Every DRBG run of the fairness and throughput tests takes the same words, so every KeyGen has d equal to z, every slot holds the same seed, and every job's outputs are known whatever the order of the runs. Each queue of the fairness test writes its outputs into four sets of buffers in turn. The testbench checks a job's outputs when its record is written and then fills them with the fill pattern again, so that a later job of the same buffers cannot pass on old contents. A queue has at most two jobs dispatched and not completed, so no later job writes those buffers before the check.
+
+ML-DSA signing engine
+---------------------
+
+Model
+~~~~~
+
+``dv/model/mldsa.py`` holds FIPS 204 KeyGen_internal (for test keys), skEncode and skDecode, Sign_internal with a trace of the checks that reject each iteration, Verify_internal, and the message formatting of the ``PURE`` mode. ``dv/model/dsa_engine.py`` holds the engine of the specification: the configuration rules in their order, the buffers and bus words read, the outcomes with their detail, ``ITERATIONS`` and sigma. A test of the model parses ``rtl/dpq_dsa_pkg.sv``, so the model's codes, offsets and limits cannot drift from the package. The model's own tests (``dv/model/test_mldsa.py``) check SHAKE against hashlib, ring products through the model's NTT against a NumPy schoolbook negacyclic convolution modulo 8380417, encoding round trips, and that Verify accepts the model's signatures and refuses altered ones. ``dv/model/test_mldsa_crosscheck.py`` checks the model against the ``openssl`` command (OpenSSL 3.5) at all three parameter sets: keys from a seed, deterministic and hedged signatures byte for byte with and without a context string, the ``RAW`` and mu inputs, and verification in both directions. They run in ``make test`` as part of ``model.pytest``.
+
+``dv/model/dsa_search.py`` wrote ``dv/tests/cases/mldsa_cases.json``: for each parameter set a key and message accepted at the first iteration, the case with the most iterations among the messages searched, a first iteration rejected by each check alone where that exists, and cases beyond a loop limit of 2 and 3. The search bounds are in the file. The known-issues list says which cases could not be found.
+
+Unit tests
+~~~~~~~~~~
+
+==================== =========================================================================================================
+Test                 What it checks
+==================== =========================================================================================================
+``unit.dsa_poly``    NTT, inverse NTT, multiply, multiply-add, add and subtract against a NumPy schoolbook convolution and a direct evaluation of the NTT, with extreme coefficients, back-to-back commands, abort and a reset in mid-transform, on a scratchpad model that flags a bank-pair conflict
+``unit.dsa_spad``    the polynomial unit's access groups at full rate while the sampler writes and the codec reads, against a reference memory, with the polynomial unit never stalled, the scrub, resets in traffic and random traffic
+``unit.dsa_sampler`` RejNTTPoly, ExpandMask and SampleInBall behind the real Keccak unit against an implementation of FIPS 204 in the generator and hashlib, back-to-back matrix entries with a late drain, a crafted stream for the SampleInBall shortfall, abort and reset
+``unit.dsa_codec``   every codec operation at the three parameter sets against an implementation of FIPS 204 in the generator, an out-of-range eta value at every position, the norm bounds on both sides, hint counts of omega and omega + 1, constant cycle counts, abort and reset
+``unit.dsa_regs``    every register, rule and configuration boundary, refused writes while busy, the meetings of the specification, reset in traffic and an access in the first cycle after it
+``unit.dsa_dma``     read segments at every offset and many lengths, prefixes, 4 KB crossings, the top of the address space, sigma writes of the three sizes, errors in every phase, abort and reset, at both bus widths, with the read rate of a 65,536-byte segment
+``unit.dsa_seq``     the sequencer with the real Keccak unit and behavioural models of the other units: the three parameter sets and modes, a reject by each check, ``SK_INVALID``, ``LOOP_LIMIT``, abort, read and write errors, ``CONFIG_ERROR`` and a reset in mid-job
+==================== =========================================================================================================
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tests/dsa_top_tests.txt`` lists 47 tests, run as ``dsa.NAME`` in ``tb_dsa_top`` (``dv/tb_dsa/``) with the cases that ``dv/tb_dsa/cases.py`` writes from the model. The testbench has an AXI4 memory with a 100-cycle latency, random ready stalls and error injection at a chosen read site or on sigma writes, a checker of the AXI rules (bursts, 4 KB, eight reads outstanding, ``AxUSER``, every input word read once, every sigma byte written once with exactly its strobes, nothing outside sigma written), a register driver that lands an access in a chosen cycle, a DRBG model with stalls and a cycle watchdog. Every bound checker of ``rtl/dpq_dsa_chk.f`` and the proofs' checkers run in every test. Each sigma is compared byte for byte with the model, and with ``--verify`` the model's Verify checks the sigma found in memory.
+
+The tests sign at the three parameter sets in the three modes, hedged and deterministic, with ctx of 0, 1 and 255 bytes, messages of 0 and 65,536 bytes, absorbed totals of 0, 1, 134 and 135 modulo 136 in ``PURE`` and ``RAW`` modes, messages at odd addresses and across 4 KB pages, and buffers ending at 2^40 and one byte past it. They inject ``SLVERR`` and ``DECERR`` at every read site and on sigma writes, test each configuration rule, an out-of-range s1 or s2 coefficient, refused ``LOOP_LIMIT`` writes, the ``LOOP_LIMIT`` outcome in a build with ``MIN_LOOP_LIMIT`` of 2, ``START`` during a job and in the cycles around a status, job register writes during a job, a read and a write of one register in one cycle and an ``IRQ_STATUS`` clear meeting its set, ``ABORT`` and reset in the setup, the loop, the sigma write and the final scrub, each followed by a job that must sign, an access in the first cycle after each reset, a run from the simulator's random initial state, both bus widths and seven seeds of a constrained-random test (parameter sets, modes, lengths, alignments, AXI and DRBG timing, errors, aborts and resets, every outcome checked against the model).
+
+``dsa.ct44``, ``dsa.ct65`` and ``dsa.ct87`` check constant time at the ports. Each signs with keys that share rho (one from KeyGen and one with its other secrets changed), with the cases whose first iteration each check rejects alone, and with keys of other rho, and requires ``CYCLES`` to be a fixed setup part plus ``ITERATIONS`` times one per-iteration count for every job of one rho, with the fixed part equal across rho. They print the setup and per-iteration counts against the plan's budgets, which the README gives.
+
+Mutants
+~~~~~~~
+
+The ML-DSA engine's own 30 mutants are rows m32 to m61 of ``dv/mutants/table.csv``, drawn at one commit by ``draw.py --block dsa`` across its units, 15 on control lines and 15 on datapath lines, and committed before any was run. ``make mutants`` runs them with the ML-KEM rows, each against its test, which is the unit test of its unit or, for rows that only the whole engine reaches, an ML-DSA top-level test.
+
