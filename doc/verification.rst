@@ -16,15 +16,18 @@ Tests
    * - Tests
      - Testbench
      - Number
-   * - ``model.pytest``, the model's own tests
+   * - ``model.pytest``, the models' own tests
      - ``dv/model/test_*.py``, run by pytest
-     - 1 (140 cases)
+     - 1 (253 cases, 113 of them of the ML-DSA model)
    * - ``unit.<unit>``, with cases written by the unit's ``gen.py`` where it has one
      - ``dv/unit/<unit>/``, file list ``sim.f``
-     - 15 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad)
+     - 22 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad, and the ML-DSA units dsa_codec, dsa_dma, dsa_poly, dsa_regs, dsa_sampler, dsa_seq, dsa_spad)
    * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
      - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
      - 77, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 11 others run builds at the ends of the parameter ranges
+   * - ``dsa.<name>``, the ML-DSA engine's tests, listed in ``dv/tests/dsa_top_tests.txt``, with scripts and expected values that ``dv/tb_dsa/cases.py`` writes from its model
+     - ``dv/tb_dsa/tb_dsa_top.sv``, file list ``dv/tb_dsa/sim.f``
+     - 47, described in the section "ML-DSA signing engine"
 
 The register driver of the top-level testbench can hold an access until the cycle before a chosen one, so that its handshakes land in that cycle, and the test fails when they do not. These tests use it, or place buffers at the top of the address space:
 
