@@ -75,9 +75,9 @@ The same cases fail with the scheduler RTL from before the refusal charge. There
 Lint
 ----
 
-``make lint`` runs three checks. Verilator (``--lint-only -Wall``) and slang each elaborate ``dpq_top`` at six builds: the default and each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Every Verilator waiver is in ``rtl/lint_waivers.vlt`` with its reason. Every SystemVerilog file under ``rtl/`` and ``dv/`` (``*.sv`` and ``*.svh``) is formatted with Verible, and the third check names and fails every such file that ``verible-verilog-format --verify`` would change.
+``make lint`` runs three checks. Verilator (``--lint-only -Wall``) and slang each elaborate ``dpq_top`` at six builds: the default and each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64), and ``dpq_dsa_top`` at its default and with ``AXI_DATA_WIDTH`` 64. Every Verilator waiver is in ``rtl/lint_waivers.vlt`` with its reason. Every SystemVerilog file under ``rtl/`` and ``dv/`` (``*.sv`` and ``*.svh``) is formatted with Verible, and the third check names and fails every such file that ``verible-verilog-format --verify`` would change.
 
-``make elab`` reads the whole design into synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net.
+``make elab`` reads each block's whole design into synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net.
 
 Coverage
 --------
@@ -442,7 +442,7 @@ The checker counts the cover points below and writes them to ``funcover.txt`` in
 Seeds and run time
 ~~~~~~~~~~~~~~~~~~
 
-``make test`` runs ten seeds of ``random_N``: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64). Together they reach every functional cover point. It also runs seven wide seeds, two at the default build and one at each end of the parameter ranges. ``make regress``, which CI does not run, runs the seeds of ``dv/tests/regress_tests.txt``: 42 of ``random_N``, 32 at the default build and two at each end of the parameter ranges, and 30 wide seeds, 20 at the default build and two at each end of the ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
+``make test`` runs ten seeds of ``random_N``: four seeds and seed 23 at the default build, and one seed at each end of the parameter ranges (``NUM_QUEUES`` 4 and 32, ``NUM_KEY_SLOTS`` 16 and 128, ``AXI_DATA_WIDTH`` 64), and ``dpq_dsa_top`` at its default and with ``AXI_DATA_WIDTH`` 64. Together they reach every functional cover point. It also runs seven wide seeds, two at the default build and one at each end of the parameter ranges. ``make regress``, which CI does not run, runs the seeds of ``dv/tests/regress_tests.txt``: 42 of ``random_N``, 32 at the default build and two at each end of the parameter ranges, and 30 wide seeds, 20 at the default build and two at each end of the ranges. Its ``REGRESS_JOBS`` sets how many run at once (8 unless given).
 
 On the released tree ``make regress REGRESS_JOBS=2`` ran all 72 seeds, and every seed passed (17 min 44 s, beside other jobs). The ten seeds of ``random_N`` and the seven wide seeds of ``make test`` passed in the same tree's ``make ci`` run. The wide seeds first found failures in the verification code only. Assertions of the design's checkers failed at a reset of one cycle, because the checkers judged the edge by ``rst_n`` after it, and they now use the sampled reset. The testbench and the trace checker expected a halt from a fetch error that returned after a force-disable (``top.random_wide_7_w64``), which the Errors section of the specification discards, and the checker allowed a fetch in progress at a disable 32 cycles in all, where all eight reads had been outstanding for most of them (``top.random_wide_27``).
 
