@@ -323,7 +323,7 @@ Mutants
 
 A mutant is a deliberate one-line fault in the RTL, applied only to a copy of the tree and never a switch of the product. The table of mutants is ``dv/mutants/table.csv``. It holds 30 rows, 15 on control lines and 15 on datapath lines, each with the line before and after the change and the test that must catch it. ``dv/mutants/draw.py`` drew the lines with ``shuf`` and a committed random source and picked each fault from a fixed list of operators, and ``dv/mutants/README.rst`` gives the command, the operators and the rule by which rows leave the table. The table was committed before any mutant was run.
 
-``make mutants`` copies the tracked tree into ``build/mutants/<id>/`` for each row, applies the change after checking that the old text is on the line, checks that the copy builds (slang on the test's file list) and runs the row's test there. A test that fails, by a check, an assertion or the watchdog, kills the mutant. A build error, a time-out, a line that is gone or a test that fails on the unmutated tree counts as a mutant that could not run. A mutant that survives its test is accepted only with a passing eqy proof named in the table, which compares the original unit with the mutated one, or with a waiver and its reason (two at most). Anything else fails the target. ``make mutants UNITS="keccak poly"`` runs the rows of some units. The results are written to ``build/mutants/results.txt``.
+``make mutants`` copies the tracked tree into ``build/mutants/<id>/`` for each row, applies the change after checking that the old text is on the line, checks that the copy builds (slang on the test's file list) and runs the row's test there. A test that fails, by a check, an assertion or the watchdog, kills the mutant. A build error, a time-out, a line that is gone or a test that fails on the unmutated tree counts as a mutant that could not run. A mutant that survives its test is accepted only with a passing eqy proof named in the table, which compares the original unit with the mutated one, or with a waiver and its reason (two at most among each block's 30 rows). Anything else fails the target. ``make mutants UNITS="keccak poly"`` runs the rows of some units. The results are written to ``build/mutants/results.txt``.
 
 The results below were measured by ``make mutants`` on all 30 rows in the ``make ci`` run on the released tree, which took 301 s. Each row's test first passed on the unmutated tree.
 

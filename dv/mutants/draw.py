@@ -503,7 +503,7 @@ The columns of ``table.csv`` are ``id``, ``unit``, ``class`` (control or datapat
 ``line``, ``old`` and ``new`` (the line before and after the change), ``test`` (the test that
 must catch it), ``equivalence`` (an eqy configuration in ``eqy/`` that proves the original and
 the mutated unit equal, run by ``make mutants`` when the test does not kill the mutant) and
-``waiver`` (the reason a survivor is accepted, on two rows at most).
+``waiver`` (the reason a survivor is accepted, on two rows at most of each block's 30).
 A row whose line has moved is applied where its old text now stands, if that text is on
 exactly one line of the file.
 
@@ -542,7 +542,7 @@ def main():
                 print(f"{group} {e['file']}:{e['line']} {e['operator']}: {e['old']}  =>  {e['new']}")
         return 0
 
-    if options.block:
+    if options.block and not options.add:
         if not TABLE.exists():
             print("--block needs an existing table")
             return 1
@@ -582,7 +582,10 @@ def main():
             rows.remove(dropped[0])
             note = (f"Row {options.drop} (``{dropped[0]['file']}``, ``{dropped[0]['old']}``) "
                     f"left the table because {options.reason}. ")
-        units = CONTROL if options.group == "control" else DATAPATH
+        if options.block:
+            units = CONTROL_DSA if options.group == "control" else DATAPATH_DSA
+        else:
+            units = CONTROL if options.group == "control" else DATAPATH
         drawn, _ = draw(commit, units, options.add, exclude)
         added = []
         for offset, entry in enumerate(drawn):
@@ -591,7 +594,8 @@ def main():
         text = (f"{note}Row{'s' if len(added) > 1 else ''} {', '.join(added)} "
                 f"{'were' if len(added) > 1 else 'was'} added by "
                 f"``python3 dv/mutants/draw.py --commit {commit[:12]} --add "
-                f"{options.add} --class {options.group}``.")
+                f"{options.add} --class {options.group}"
+                f"{' --block ' + options.block if options.block else ''}``.")
         with README.open("a") as handle:
             handle.write("\n" + textwrap.fill(text, width=96, break_long_words=False,
                                                break_on_hyphens=False) + "\n")

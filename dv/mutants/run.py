@@ -221,7 +221,13 @@ def main():
     options = parser.parse_args()
 
     rows = read_table(TABLE)
-    waivers = [r for r in rows if r["waiver"]]
+    # each block has its own 30 rows and its own two waivers at most
+    waivers = {}
+    for row in rows:
+        if row["waiver"]:
+            block = "ML-DSA" if row["unit"].startswith("dsa_") else "ML-KEM"
+            waivers.setdefault(block, []).append(row["id"])
+    over = {block: ids for block, ids in waivers.items() if len(ids) > MAX_WAIVERS}
     units = set(options.units.split())
     ids = set(options.ids.split())
     known_units = {r["unit"] for r in rows}
@@ -268,14 +274,14 @@ def main():
     report.append(f"{len(selected)} mutants: {summary} in {time.time() - started:.0f} s")
     failures = [i for i, (v, _, _) in results.items() if v not in ("killed", "equivalent",
                                                                    "waived")]
-    if len(waivers) > MAX_WAIVERS:
-        report.append(f"{len(waivers)} waivers in the table, at most {MAX_WAIVERS} allowed")
+    for block, ids in sorted(over.items()):
+        report.append(f"{len(ids)} waivers in the {block} rows, at most {MAX_WAIVERS} allowed")
     if failures:
         report.append(f"not killed, proved or waived: {' '.join(sorted(failures))}")
     text = "\n".join(report) + "\n"
     RESULTS.write_text(text)
     print(text, end="")
-    return 1 if failures or len(waivers) > MAX_WAIVERS else 0
+    return 1 if failures or over else 0
 
 
 if __name__ == "__main__":
