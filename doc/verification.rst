@@ -512,3 +512,9 @@ Mutants
 
 The ML-DSA engine's own 30 mutants are rows m32 to m61 of ``dv/mutants/table.csv``, drawn at one commit by ``draw.py --block dsa`` across its units, 15 on control lines and 15 on datapath lines, and committed before any was run. ``make mutants`` runs them with the ML-KEM rows, each against its test, which is the unit test of its unit or, for rows that only the whole engine reaches, an ML-DSA top-level test.
 
+Row m51 left the table because its fault, a constant index past the end of an array, does not build, and a later draw from the ML-DSA units added m62. Of the 30 rows, 21 are killed by their tests, 7 are proved equivalent by eqy and 2 are waived, measured by ``make mutants`` runs of the ML-DSA rows on the final tree (``make mutants UNITS="dsa_regs dsa_dma dsa_seq dsa_sampler dsa_poly dsa_codec"`` and the rows changed after it by their ids).
+
+- Killed: m33, m35 to m40, m42 to m49, m52, m55 to m58 by the unit test of their unit, and m32 by ``dsa.sign65_pure``. The sequencer's unit test does not catch m32, a wrong walk of the matrix samples, because its behavioural units ignore slot numbers.
+- Proved equivalent: m50 and m61 (a loop one step past the end of an array, whose extra step writes nothing), m60 (the same in the polynomial unit's inverse-NTT writes), m53 and m54 (reset values of the sampler's pop count and REJ_NTT bit, overwritten before any use), m34 (the seed reader's suffix bit) and m62 (an all-ones term that Decompose adds only to values whose quotient it cannot change, for every 23-bit input). Each configuration in ``dv/mutants/eqy/`` gives its method in its first line. The proofs of m53 and m54 match the registers around the mutated one and leave it free, and that of m53 compares the write port's quad only while its ``valid`` is high.
+- Waived, with the reasons in the table: m41 (the seed reader's active bit after reset or a clear, equivalent by reasoning at the sequencer's ports, where an eqy proof of the whole sequencer crashed Yosys) and m59 (the codec's hint row ends after reset, which only a ``PACK_HINT`` before any ``HINT`` would show, and the sequencer never issues one).
+
