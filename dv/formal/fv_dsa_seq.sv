@@ -1,4 +1,4 @@
-module fv_dsa_sig_gate
+module fv_dsa_seq
   import dpq_dsa_pkg::*;
 #(
     localparam int unsigned STREAM_W = dpq_pkg::STREAM_W,
