@@ -311,26 +311,26 @@ The plan of the ML-DSA signing engine was reviewed once before any design work b
      - With one coefficient a bank word, an NTT layer took all eight read and write ports, so the sampler could not write during an NTT or inverse NTT, and a multiply-add needed twelve reads for four products and ran at about two products a cycle. Recounted, an ML-DSA-87 iteration took 22,200 to 23,100 cycles against its 20,000, and ML-DSA-44 and -65 missed by 2 to 8%.
      - high
      - Two coefficients a bank word, accessed as quads of four coefficients in four bank pairs. An NTT layer cycle takes two quad reads and two quad writes, a multiply-add three reads and one write, so the sampler and the codec keep ports of their own. The bank map and its conflict-free access groups are in the units document. The sampler takes a full Keccak beat a cycle.
-     - ``unit.dsa_spad`` (polynomial unit access groups at full rate while the sampler writes and the codec reads, never stalled), per-iteration cycle counts at the ports against the budgets
+     - ``unit.dsa_spad`` (polynomial unit access groups at full rate while the sampler writes and the codec reads, never stalled), ``dsa.ct44``, ``dsa.ct65`` and ``dsa.ct87`` (per-iteration cycle counts at the ports against the budgets)
    * - D2
      - ``SIG_ADDR`` = 0xFF_FFFF_F800 at ML-DSA-44 is aligned, so 372 bytes of sigma wrapped to address 0 with status ``OK``, and a two-byte message at 0xFF_FFFF_FFFF hashed the byte at address 0 into mu.
      - medium
      - ``CONFIG_ERROR`` (detail ``RANGE``), before any read, for any buffer whose end passes 2^40.
-     - ``unit.dsa_regs`` (every buffer at 2^40 exactly and one byte past it), top-level tests at both ends
+     - ``unit.dsa_regs`` (every buffer at 2^40 exactly and one byte past it), ``dsa.top_of_memory`` and ``dsa.config_errors``
    * - D3
      - ``LOOP_LIMIT`` accepted any value, so a write of 4 made about 42% of ML-DSA-65 jobs end with ``LOOP_LIMIT``, below the floor of 814 of FIPS 204, Appendix C.
      - medium
      - The parameter ``MIN_LOOP_LIMIT`` (default 814) is the register's reset value and floor. Writes below it or above 9362 are refused. Test builds lower the parameter.
-     - ``unit.dsa_regs`` (refused writes), the ``LOOP_LIMIT`` outcome at the top level in a build with the parameter lowered
+     - ``unit.dsa_regs`` and ``dsa.reg_access`` (refused writes), ``dsa.loop_limit_min2`` (the ``LOOP_LIMIT`` outcome with ``MIN_LOOP_LIMIT`` of 2)
    * - D4
      - The planned message and ctx lengths put the total absorbed into mu at 33 to 68 modulo 136, never at 135 (padding byte 0x9F) or 0 (a block of padding alone), so a packer that mishandled either would pass every test and sign a wrong mu for 2 of every 136 lengths.
      - medium
      - Test lengths are chosen by the absorbed total, 0, 1, 134 and 135 modulo 136 in ``PURE`` and ``RAW`` modes.
-     - top-level tests at those totals, checked against the model
+     - ``dsa.absorb_pure`` and ``dsa.absorb_raw``, checked against the model
    * - D5
      - At ``AXI_DATA_WIDTH`` = 64, eight reads of eight 8-byte beats kept 512 bytes in flight per 108-cycle round trip, 4.7 bytes a cycle against the Keccak unit's 5.4, so long messages ran at the DMA's rate.
      - medium
      - Bursts are capped at 128 bytes rather than eight beats, so sixteen beats at 64 bits.
-     - ``unit.dsa_dma`` (read rate of a 65,536-byte segment at both widths), the 65,536-byte top-level test at both widths
+     - ``unit.dsa_dma`` (read rate of a 65,536-byte segment at both widths, 7.89 and 7.48 bytes a cycle), ``dsa.msg_64k`` and ``dsa.msg_64k_w64`` (5.75 and 5.64 bytes a cycle absorbed)
 
 The reviewer checked the following and found them sound: the order of the steps of ML-DSA.Sign_internal and every hash input (mu, rho'', the two-byte nonce kappa + r, SHAKE128(rho || j || i), c-tilde of lambda/4 bytes, SampleInBall over all of c-tilde, the ``PURE`` header), the hint as MakeHint(-ct0, w - cs2 + ct0), the four rejection bounds, the sk and sigma sizes, the slot counts (26, 34 and 44 of 48), the seed register and scratchpad sizes, the nonce range under the loop floor, the NTT length and layer overlap, the ExpandA block counts, the setup budgets, the pipeline stages of the multiply, fold and Decompose at 533 MHz, the constant-time rules, freedom from deadlock of in-order issue, and the error, abort, scrub and register rules.
