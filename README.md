@@ -107,7 +107,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab and `make test` passed (146 tests, with `unit.fairness` failing as listed). `make coverage` is from a run on the tree before the last changes to the tests and the proofs. That run measured every figure below but failed, because one unit testbench (`unit.sched_spec`) did not build in Verilator, and that testbench was then fixed, built and run in Verilator on its own. `make formal` is from a run of every proof on the tree after the last change to the RTL, and `make mutants` from a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the descriptor fetch to the completion record, and for the ML-DSA engine from the `START` write to the status.
+Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed) and `make formal` (12 of 12 proofs) passed. `make coverage` is from a run on the tree before the last changes to the tests and the proofs. That run measured every figure below but failed, because one unit testbench (`unit.sched_spec`) did not build in Verilator, and that testbench was then fixed, built and run in Verilator on its own. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the descriptor fetch to the completion record, and for the ML-DSA engine from the `START` write to the status.
 
 ### ML-KEM engine
 
