@@ -107,7 +107,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed) and `make formal` (12 of 12 proofs) passed. `make coverage` is from a run on the tree before the last changes to the tests and the proofs. That run measured every figure below but failed, because one unit testbench (`unit.sched_spec`) did not build in Verilator, and that testbench was then fixed, built and run in Verilator on its own. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the descriptor fetch to the completion record, and for the ML-DSA engine from the `START` write to the status.
+Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed), `make coverage` and `make formal` (12 of 12 proofs) passed. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the descriptor fetch to the completion record, and for the ML-DSA engine from the `START` write to the status.
 
 ### ML-KEM engine
 
@@ -162,7 +162,7 @@ The budgets are those of the engine's plan. A job that signs takes a fixed part 
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | ML-KEM engine 99.1% of lines and 98.2% of branches, ML-DSA engine 98.6% and 97.1%, every cover property of the checkers reached | 90% for each block | `make coverage` |
+| line and branch coverage of the RTL | ML-KEM engine 99.3% of lines and 98.6% of branches, ML-DSA engine 98.6% and 97.1%, every cover property of the checkers reached | 90% for each block | `make coverage` |
 | proofs | 12 of 12 pass: the nine of the ML-KEM engine and three of the ML-DSA engine (the write gate, one status per job, register reads) | every proof passes | `make formal` |
 | ML-KEM mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
