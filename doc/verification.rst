@@ -103,7 +103,7 @@ The target requires 90% of the lines and 90% of the branches in total. It also f
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` in the ``make ci`` run on the released tree and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
+In the ``make ci`` run of the final tree, which also builds the ML-DSA top-level testbench and requires 90% for each block, ``make coverage`` passed with 99.3% of lines and 98.6% of branches for the ML-KEM engine's files and 98.6% and 97.1% for the ML-DSA engine's, and every cover property of the checkers was reached. The per-unit figures below were measured by ``make coverage`` in the ``make ci`` run on the released tree and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
 
 .. list-table::
    :header-rows: 1
