@@ -82,7 +82,7 @@ Lint
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the RTL. It builds every unit testbench (``dv/unit/*/``) and the top-level testbench, once for each build that its tests name, in Verilator with line coverage and the checkers' cover properties, runs each test on the cases that ``make test`` generates (seed 1), and merges the counts of the tests that pass. The result is printed and written to ``build/coverage/summary.txt``, per RTL file, per unit and in total, with annotated sources in ``build/coverage/annotated/``. The script is ``dv/coverage.py``.
+``make coverage`` measures the line and branch coverage of the RTL of both engines. It builds every unit testbench (``dv/unit/*/``), the ML-KEM top-level testbench (``dv/tb/``) and the ML-DSA top-level testbench (``dv/tb_dsa/``) in Verilator, once for each build that their tests name, with line coverage and the checkers' cover properties. It runs each test on the cases that ``make test`` generates (seed 1), every ML-DSA top-level test (``dsa.*``) included, and merges the counts of the tests that pass. The result is printed and written to ``build/coverage/summary.txt``, per RTL file, per unit and per block, with annotated sources in ``build/coverage/annotated/``. The script is ``dv/coverage.py``.
 
 Only the RTL under ``rtl/`` is counted. The bound checkers (``*_chk.sv``), the macro models and the testbenches are not. The counts are those of Verilator's coverage points, merged over every testbench and instance, so a point is reached when any test reaches it in any instance.
 
@@ -96,19 +96,34 @@ Only the RTL under ``rtl/`` is counted. The bound checkers (``*_chk.sv``), the m
    * - Line
      - Each source line that holds a statement of a procedural block or function. A line is covered when every coverage point on it was reached. A continuous assignment has no line of its own, and only its ``?:`` arms are counted, as branches.
 
-Toggle and expression coverage are not counted. Verilator 5.052 places no coverage point in most package functions (those of ``dpq_pkg``, ``dpq_keccak_pkg``, ``dpq_poly_pkg``, ``dpq_codec_pkg`` and ``dpq_sched_pkg``), so their lines are absent from the figures, and the report lists every compiled file that has no point. It also never counts an arm that ends in ``return`` as reached, even when the arm runs. Such arms (the index selection in ``dpq_seq_decode``) are counted as missed.
+Toggle and expression coverage are not counted. Verilator 5.052 places no coverage point in most package functions (those of ``dpq_pkg``, ``dpq_keccak_pkg``, ``dpq_poly_pkg``, ``dpq_codec_pkg``, ``dpq_sched_pkg``, ``dpq_dsa_pkg`` and ``dpq_dsa_ucode_pkg``), so their lines are absent from the figures, and the report lists every compiled file that has no point. It also never counts an arm that ends in ``return`` as reached, even when the arm runs. Such arms are counted as missed. They are the index selection in ``dpq_seq_decode``, the operand selection in ``dpq_dsa_seq_decode``, the halving of the inverse butterfly in ``dpq_dsa_butterfly`` and the first levels of the twiddle row in ``dpq_dsa_poly``.
 
-The target requires 90% of the lines and 90% of the branches in total. It also fails when a testbench does not build or a test fails in Verilator, when a file of the shipped build is compiled by no testbench, when a cover property of a checker is never reached, and when an exclusion no longer matches its line or is reached. A failing test that is named in the known-issues list is reported and its counts are left out, without failing the target.
+The target requires 90% of the lines and 90% of the branches of each block. A block is counted over the files of its file list, ``rtl/dpq_top.f`` for the ML-KEM engine and ``rtl/dpq_dsa_top.f`` for the ML-DSA engine. The Keccak unit (``dpq_keccak``, ``dpq_keccak_round``) and the RAM wrapper ``dpq_ram_1r1w`` are in both lists and are counted in both, with the counts of every testbench. The total over all files is printed too but is not judged. The target also fails when a testbench does not build or a test fails in Verilator, when a file of either file list is compiled by no testbench, when a cover property of a checker is never reached, and when an exclusion no longer matches its line or is reached. A build or a test that runs past 1,200 s fails. A failing test that is named in the known-issues list is reported and its counts are left out, without failing the target.
 
 Measured results
 ~~~~~~~~~~~~~~~~
 
-In the ``make ci`` run of the final tree, which also builds the ML-DSA top-level testbench and requires 90% for each block, ``make coverage`` passed with 99.3% of lines and 98.6% of branches for the ML-KEM engine's files and 98.6% and 97.1% for the ML-DSA engine's, and every cover property of the checkers was reached. The per-unit figures below were measured by ``make coverage`` in the ``make ci`` run on the released tree and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
+The figures below were measured by ``make coverage`` with the ML-DSA top-level tests included, and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Block
+     - Lines
+     - Branches
+   * - ML-KEM engine (``rtl/dpq_top.f``)
+     - 2,915 of 2,936 (99.3%)
+     - 1,269 of 1,287 (98.6%)
+   * - ML-DSA engine (``rtl/dpq_dsa_top.f``)
+     - 2,039 of 2,068 (98.6%)
+     - 923 of 951 (97.1%)
+
+Both blocks meet the 90% requirement and the target passes. The figures per unit follow, the shared Keccak unit and RAM wrapper in both tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ML-KEM unit
      - Lines
      - Branches
    * - codec
@@ -136,8 +151,8 @@ In the ``make ci`` run of the final tree, which also builds the ML-DSA top-level
      - 149 of 149 (100.0%)
      - 66 of 66 (100.0%)
    * - sched
-     - 427 of 430 (99.3%)
-     - 181 of 185 (97.8%)
+     - 460 of 462 (99.6%)
+     - 201 of 204 (98.5%)
    * - seq
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
@@ -148,10 +163,63 @@ In the ``make ci`` run of the final tree, which also builds the ML-DSA top-level
      - 20 of 20 (100.0%)
      - 14 of 14 (100.0%)
    * - Total
-     - 2,882 of 2,904 (99.2%)
-     - 1,249 of 1,268 (98.5%)
+     - 2,915 of 2,936 (99.3%)
+     - 1,269 of 1,287 (98.6%)
 
-Both totals meet the 90% requirement and the target passes. Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
+.. list-table::
+   :header-rows: 1
+
+   * - ML-DSA unit
+     - Lines
+     - Branches
+   * - register file (``dpq_dsa_regs``)
+     - 219 of 223 (98.2%)
+     - 114 of 116 (98.3%)
+   * - DMA (``dpq_dsa_dma*``)
+     - 268 of 268 (100.0%)
+     - 151 of 151 (100.0%)
+   * - sequencer (``dpq_dsa_seq*``, ``dpq_dsa_seed``)
+     - 582 of 603 (96.5%)
+     - 239 of 261 (91.6%)
+   * - Keccak unit (``dpq_keccak*``), shared
+     - 132 of 132 (100.0%)
+     - 57 of 57 (100.0%)
+   * - sampler (``dpq_dsa_sampler*``)
+     - 221 of 221 (100.0%)
+     - 106 of 106 (100.0%)
+   * - polynomial unit (``dpq_dsa_poly``, ``dpq_dsa_butterfly``, ``dpq_dsa_modmul``)
+     - 194 of 197 (98.5%)
+     - 60 of 63 (95.2%)
+   * - scratchpad (``dpq_dsa_spad``)
+     - 75 of 75 (100.0%)
+     - 26 of 26 (100.0%)
+   * - codec (``dpq_dsa_codec*``)
+     - 337 of 338 (99.7%)
+     - 162 of 163 (99.4%)
+   * - RAM wrapper (``dpq_ram_1r1w``), shared
+     - 11 of 11 (100.0%)
+     - 8 of 8 (100.0%)
+   * - Total
+     - 2,039 of 2,068 (98.6%)
+     - 923 of 951 (97.1%)
+
+Every file of the ML-DSA engine is above 90% except ``dpq_dsa_seq_decode``, at 89.2% of lines and 69.6% of branches. Its missed points are all arms of the operand selection, which end in ``return``. Every operand reference is used by the microcode, so each arm runs, and none is excluded. No exclusion is listed for the ML-DSA engine. The other ML-DSA points that no test reaches are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What would reach it
+   * - ``dpq_dsa_regs``, a read address taken into the holding register while the previous read response is held off
+     - A manager that issues a read before it takes the response of the one before. The register drivers of both the unit and the top-level testbench wait for each response.
+   * - ``dpq_dsa_codec_hints``, a row end limited to 255
+     - More than 255 hints counted before the last row of an iteration closes. Random keys and messages give far fewer, and the codec testbench has no such case.
+   * - ``dpq_dsa_seq_ctl``, the finish phase waiting for the units and the DMA to go idle
+     - A job that reaches its end while a unit or the DMA is still busy. The microcode ends a job only after it has waited for the sigma writes or, at the loop limit, for every unit, so the wait is never taken. It is kept as a guard and not excluded.
+
+The ML-DSA top-level testbench adds three builds (the default, ``AXI_DATA_WIDTH=64`` and ``MIN_LOOP_LIMIT=2``) and its 47 tests, every test of ``dv/tests/dsa_top_tests.txt``. Run alone on a nearly idle machine of 8 cores, by the script of ``make coverage`` with ``--only '^dsa'``, they took 7.1 minutes and 36 processor-minutes, and the longest test (``dsa.reset_loop``) took 132 s. The whole target took 36 minutes and 156 processor-minutes on the same machine, shared with other jobs for part of the run, so the ML-DSA part is about a quarter of its work. Half as many builds as jobs run at once, because each build runs compiler jobs of its own.
+
+Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +245,40 @@ Both totals meet the 90% requirement and the target passes. Every cover property
 
 The scratchpad checker also asserts that no request of a partition being scrubbed is left to be carried out in any entry of any bank queue when the scrub ends.
 
+The cover properties of the ML-DSA checkers are these. Those marked (unit) were reached by other testbenches but by no ML-DSA top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover properties
+   * - ``dpq_dsa_regs_chk``
+     - a write response and a read response in one cycle, a write answered with SLVERR, a start, an abort
+   * - ``dpq_dsa_dma_chk``
+     - eight reads outstanding, an error response, a write beat with a partial strobe, a packed read beat still on offer after the engine stopped (unit), a sigma beat held off
+   * - ``dpq_dsa_dma_fifo_chk``
+     - the FIFO full
+   * - ``dpq_dsa_seq_chk``
+     - an iteration started after a rejection, a sigma beat offered, an abort under way
+   * - ``dpq_dsa_seq_queue_chk``
+     - a command queue full, an entry waiting behind an open command of its unit
+   * - ``dpq_dsa_sampler_chk``
+     - a write held off, the candidate FIFO full, a squeeze stopped without an abort, an abort of RejNTTPoly, of ExpandMask and of SampleInBall (unit), a SampleInBall that ends with its flag set (unit)
+   * - ``dpq_dsa_poly_chk``
+     - a command taken behind an open one, a command held off, an abort of a running command, a multiply-add taken, two writes in one cycle, three reads in one cycle
+   * - ``dpq_dsa_modmul_chk``
+     - the product (q - 1) * (q - 1) (unit), a zero operand, a product with one of its top three bits set
+   * - ``dpq_dsa_spad_chk``
+     - a stream read held off behind the polynomial unit, three stream reads on one bank pair, a sampler write behind a codec write to the same pair (unit), every read port in use, every write port in use outside a scrub (unit), a read and a write of the same row (unit), a scrub requested during a scrub (unit)
+   * - ``dpq_dsa_codec_chk``
+     - an output beat held off, a scratchpad write held off, a read queue full, a command that ends with its flag set, a command ended by an abort
+   * - ``dpq_keccak_chk``, shared
+     - a squeeze stopped while its block waits, an abort while absorbing, an abort while squeezing (unit), an absorb and a squeeze while the permutation runs
+
 Exclusions
 ~~~~~~~~~~
 
-Points that no test can reach are listed in ``dv/coverage_exclusions.txt``, each with its reason. An entry names the file, the line (or range) and the text of its first line. The run fails when that text has moved, so a stale entry is seen at once.
+Points that no test can reach are listed in ``dv/coverage_exclusions.txt``, each with its reason. An entry names the file, the line (or range) and the text of its first line. The run fails when that text has moved, so a stale entry is seen at once. Every entry belongs to the ML-KEM engine.
 
 .. list-table::
    :header-rows: 1
