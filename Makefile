@@ -7,15 +7,16 @@ BUILD := build
 # the ML-DSA signing engine, a block of its own
 DSA_TOP := dpq_dsa_top
 DSA_RTL_F := rtl/dpq_dsa_top.f
-DSA_LINT_BUILDS := default AXI_DATA_WIDTH=64
 
 include tools/tools.mk
 
-# builds checked by lint: the shipped default and the ends of each parameter range
-LINT_BUILDS := default \
+# builds checked by lint, as TOP:PARAMETER with the top's file list rtl/TOP.f: each block's
+# shipped default and the ends of each of its parameter ranges
+LINT_BUILDS := $(addprefix $(TOP):,default \
 	NUM_QUEUES=4 NUM_QUEUES=32 \
 	NUM_KEY_SLOTS=16 NUM_KEY_SLOTS=128 \
-	AXI_DATA_WIDTH=64
+	AXI_DATA_WIDTH=64) \
+	$(addprefix $(DSA_TOP):,default AXI_DATA_WIDTH=64)
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test regress elab synth coverage mutants formal clean
 
@@ -38,29 +39,20 @@ ci-formal:
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	@set -e; for build in $(LINT_BUILDS); do \
+	@set -e; for entry in $(LINT_BUILDS); do \
+	  top=$${entry%%:*}; build=$${entry#*:}; \
 	  param=$$( [ $$build = default ] || echo "-G$$build" ); \
-	  echo "verilator lint: $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) $$param rtl/lint_waivers.vlt \
-	    -f $(RTL_F) $(MACRO_MODELS); \
-	done
-	@set -e; for build in $(DSA_LINT_BUILDS); do \
-	  param=$$( [ $$build = default ] || echo "-G$$build" ); \
-	  echo "verilator lint: $(DSA_TOP) $$build"; \
-	  verilator --lint-only -Wall --top-module $(DSA_TOP) $$param rtl/lint_waivers.vlt \
-	    -f $(DSA_RTL_F) $(MACRO_MODELS); \
+	  echo "verilator lint: $$top $$build"; \
+	  verilator --lint-only -Wall --top-module $$top $$param rtl/lint_waivers.vlt \
+	    -f rtl/$$top.f $(MACRO_MODELS); \
 	done
 
 lint-slang:
-	@set -e; for build in $(LINT_BUILDS); do \
+	@set -e; for entry in $(LINT_BUILDS); do \
+	  top=$${entry%%:*}; build=$${entry#*:}; \
 	  param=$$( [ $$build = default ] || echo "-G $$build" ); \
-	  echo "slang: $$build"; \
-	  slang --top $(TOP) $$param -f $(RTL_F) $(MACRO_MODELS) --quiet; \
-	done
-	@set -e; for build in $(DSA_LINT_BUILDS); do \
-	  param=$$( [ $$build = default ] || echo "-G $$build" ); \
-	  echo "slang: $(DSA_TOP) $$build"; \
-	  slang --top $(DSA_TOP) $$param -f $(DSA_RTL_F) $(MACRO_MODELS) --quiet; \
+	  echo "slang: $$top $$build"; \
+	  slang --top $$top $$param -f rtl/$$top.f $(MACRO_MODELS) --quiet; \
 	done
 
 # every RTL and testbench file as the formatter writes it
