@@ -48,7 +48,7 @@ W is ``AXI_DATA_WIDTH``.
 Reset
 -----
 
-While ``rst_n`` is low every valid and ready output of the block is low and ``irq`` is low, so no port accepts or offers a transfer. All registers return to their reset values and a job in progress is lost without a status. The engine drops its AXI transactions without waiting for them, so the AXI path attached to the manager port must be reset together with the engine. A response to a transaction issued before the reset must never reach the engine after it.
+While ``rst_n`` is low every valid and ready output of the block is low and ``irq`` is low, so no port accepts or offers a transfer. All registers return to their reset values and a job in progress is lost without a status. The engine drops its AXI transactions without waiting for them, so the AXI path attached to the manager port must be reset together with the engine. A response to a transaction issued before the reset must never reach the engine after it. The AXI4-Lite path must be reset with ``rst_n`` too. An access that has been accepted and not answered when ``rst_n`` is asserted gets no response.
 
 In the first cycle after ``rst_n`` rises the register file accepts accesses. ``STATUS.INIT_DONE`` is low while the engine clears its coefficient scratchpad and seed registers, and it rises within 1,000 cycles. ``START`` is ignored until then (see ``STATUS.START_IGNORED``). The block has one clock domain, so there is no partial reset.
 
@@ -185,9 +185,9 @@ Every transfer carries ``AxUSER`` = ``STREAM_ID``, ``AxCACHE`` = 0b0010, ``AxPRO
 
 Reads start at the buffer's address rounded down to a multiple of W/8 bytes and end at the bus word that holds the buffer's last byte. Bytes outside the buffer are read and discarded. A burst is at most 128 bytes long (eight beats at 128 bits, sixteen at 64) and never crosses a 4 KB boundary. At most eight read bursts are outstanding. A buffer of size zero is not read.
 
-Sigma is written in bursts of at most 128 bytes that never cross a 4 KB boundary, starting at ``SIG_ADDR``. ``WSTRB`` is set exactly for the bytes of sigma, so no byte outside it is written. The engine issues a write address only when it holds all the burst's data, so write data never waits on the engine once the address has been issued. Sigma's last write response ends the job.
+Sigma is written in bursts of at most 128 bytes that never cross a 4 KB boundary, starting at ``SIG_ADDR``. ``WSTRB`` is set exactly for the bytes of sigma, so no byte outside it is written. The engine issues a write address only when it holds all the burst's data. ``WVALID`` of a burst rises in the cycle after its ``AWVALID`` first rises, or in the cycle after the previous burst's last beat if that is later, and stays high until the burst's last beat is taken. Sigma's last write response ends the job.
 
-A ``SLVERR`` or ``DECERR`` on any read beat or write response ends the job with ``BUS_ERROR``. The engine issues no new read or write address after it, still sends the write data of every write address already issued, and waits for every outstanding response (discarding read data) before its final scrub and the status.
+A ``SLVERR`` or ``DECERR`` on any read beat or write response ends the job with ``BUS_ERROR``. No ``ARVALID`` or ``AWVALID`` rises after the cycle in which that beat or response is taken, whichever channel it came on. An address already presented stays until it is taken, as AXI4 requires. The engine still sends the write data of every write address already issued, and waits for every outstanding response (discarding read data) before its final scrub and the status.
 
 DRBG port
 ---------
@@ -207,11 +207,11 @@ Before every status, whatever the outcome, the engine writes zero over every slo
 Timing
 ------
 
-The engine's cycle count does not depend on secret data. Every iteration of the rejection loop of one parameter set takes the same number of cycles, whatever sk, the message, rnd and whichever check rejects it, because every check of an iteration runs to the end and the iteration is accepted or rejected once, at its end. Only the matrix expansion depends on data, and it depends on rho, which is public. A job that ends with ``OK`` therefore takes
+The engine's cycle count does not depend on secret data. Every iteration of a job takes the same number of cycles, whatever the secret parts of sk, the message, rnd and whichever check rejects it, and that number depends only on the parameter set and rho, because every check of an iteration runs to the end and the iteration is accepted or rejected once, at its end. Only the matrix expansion depends on data, and it depends on rho, which is public. A job that ends with ``OK`` therefore takes
 
    ``CYCLES`` = setup + ``ITERATIONS`` x iteration + sigma write + scrub,
 
-where the iteration count depends only on the parameter set and rho, the setup only on the parameter set, the mode, the message and ctx lengths and addresses, the DRBG's timing and the memory's timing, and the sigma write and scrub only on the parameter set and the memory's timing.
+where the cycles of one iteration depend only on the parameter set and rho, the setup only on the parameter set, the mode, the message and ctx lengths and addresses, the DRBG's timing and the memory's timing, and the sigma write and scrub only on the parameter set and the memory's timing.
 
 SampleInBall (FIPS 204, Algorithm 29) consumes exactly two SHAKE256 blocks (272 bytes) in every iteration. In the rare case that the 264 position bytes of these blocks hold fewer than tau accepted positions, the iteration is rejected as if a check had failed and the loop goes on with the next kappa, where FIPS 204 would squeeze further. A signature that results is valid, but differs from the one FIPS 204 gives. The probability of this case is below 2^-250 per iteration at every parameter set.
 

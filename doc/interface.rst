@@ -51,12 +51,12 @@ While ``rst_n`` is low every valid and ready output of the block is low, so no p
 
 In the first cycle after ``rst_n`` rises the register file accepts accesses. ``ENGINE_STATUS.INIT_DONE`` is low while the engine scrubs both scratchpad partitions and every key slot, and it rises within 1,000 cycles. No descriptor is fetched before ``INIT_DONE``, and a doorbell written earlier is kept and acted on after it. A slot command written earlier waits with ``P_SLOT_CMD.BUSY`` high until every key slot has been scrubbed, which can be before ``INIT_DONE`` rises.
 
-``rst_n`` resets the attached AXI4 path too: the interconnect and memory behind ``m_axi_*`` must drop every transaction of the engine that is in progress when ``rst_n`` is asserted, so that no response or write data of a transaction from before the reset reaches the engine after it. The engine cannot tell such a stale response from a new one. The testbench resets its memory model with ``rst_n``.
+``rst_n`` resets the attached AXI4 path too: the interconnect and memory behind ``m_axi_*`` must drop every transaction of the engine that is in progress when ``rst_n`` is asserted, so that no response or write data of a transaction from before the reset reaches the engine after it. The engine cannot tell such a stale response from a new one. The testbench resets its memory model with ``rst_n``. The AXI4-Lite path must be reset with ``rst_n`` too. An access that has been accepted and not answered when ``rst_n`` is asserted gets no response.
 
 Registers
 ---------
 
-The AXI4-Lite subordinate decodes 18 address bits. Queue ``q`` has the 4 KB page at ``q * 0x1000`` for ``q < NUM_QUEUES``. The privileged page is at ``0x20000`` in every build and takes only accesses with ``AxPROT[0]`` (privileged) set. Accesses are 32 bits wide, and a write with strobes other than ``0xF`` is refused.
+The AXI4-Lite subordinate decodes 18 address bits. Queue ``q`` has the 4 KB page at ``q * 0x1000`` for ``q < NUM_QUEUES``. The privileged page is at ``0x20000`` in every build and takes only accesses with ``AxPROT[0]`` (privileged) set. Accesses are 32 bits wide, and a write with strobes other than ``0xF`` is refused. Address bits 1:0 are ignored. Bits that a register does not define, and the ``P_FORCE_DISABLE`` bits of absent queues, are ignored on write and read as zero. The value rules of ``Q_RING_LOG2``, ``P_QUANTUM`` and ``P_WEIGHT`` apply to the whole written value, so ``Q_RING_LOG2`` refuses 0x13.
 
 An access gets ``SLVERR`` and has no effect when it falls in the page of a queue at or above ``NUM_QUEUES``, at an unmapped offset, on the privileged page without ``AxPROT[0]``, or when the register's rule below refuses the value. A read that gets ``SLVERR`` returns zero. A write to a read-only register gets ``SLVERR``.
 
@@ -201,7 +201,7 @@ A queue has at most two descriptors dispatched and not yet completed. A descript
 Key slots
 ---------
 
-The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL`` (replacing any seed the slot held), only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot access (the check at dispatch, the seed read or the commit) is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. ``P_SLOT_INFO`` shows the slot as it is when the read is carried out, so while ``P_SLOT_CMD.BUSY`` is high it can show the slot before or after the command. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low.
+The privileged page binds a slot to a queue or unbinds it through ``P_SLOT_CMD``. A bind or unbind increments the slot's bind generation, writes zero over the seed and clears ``FULL``, and ``BUSY`` is high until it has. A KeyGen to a slot writes ek to memory and, as its last step, writes d||z into the slot and sets ``FULL`` (replacing any seed the slot held), only if the slot is still bound to the queue with the generation it had when the job was dispatched. Otherwise it writes nothing into the slot and completes with ``SLOT_DENIED``, and the ek it wrote must be discarded. A KeyGen to a slot that ends with ``ABORTED``, or that a halt drops, may have written its seed into the slot. One that ends with any other status but ``OK`` has not. The scheduler checks the slot of a descriptor before dispatch, so a KeyGen or Decaps naming a slot that is not bound to its queue, or a Decaps naming an empty slot, is refused with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and ``CYCLES`` zero, and writes nothing. A Decaps from a slot then reads the seed once, when the job starts, after checking again in the same cycle that the slot is bound to its queue and full. When a bind has changed the slot in between, the job completes with ``SLOT_DENIED`` or ``SLOT_EMPTY`` and its measured ``CYCLES``, without reading or writing any buffer. The order of a bind against a job's slot access (the check at dispatch, the seed read or the commit) is the order in which they reach the key store, and either outcome is possible when they are issued together. No register or port returns a slot's seed. ``P_SLOT_INFO`` shows the slot as it is when the read is carried out, so while ``P_SLOT_CMD.BUSY`` is high it can show the slot before or after the command. After an unbind, ``P_SLOT_INFO`` shows the last owner with ``BOUND`` low.
 
 The bind generation is 16 bits and wraps, so a KeyGen's commit also requires that no bind or unbind of the slot has been carried out since the slot was last checked for its owner. A job naming a slot is not dispatched while an older job of its queue naming the same slot is in flight, so the last such check before a KeyGen's commit is its own check at dispatch. A KeyGen whose slot is rebound while it runs therefore completes with ``SLOT_DENIED``, whatever the number of rebinds, even when the generation has come back to its value at dispatch.
 
@@ -298,9 +298,9 @@ SLVERR or DECERR on a record write                       halt with code 2       
 queue disabled with a job in flight                      job aborts, record ``ABORTED``             stops fetching
 ======================================================== ========================================== ================
 
-A halt aborts every job of the queue, discards its records that are not yet written, and stops fetching. The halt code is that of the first error, and a descriptor fetch error and a record write error of one queue in the same cycle give code 2. A descriptor fetch that returns after its queue stopped is discarded, with or without an error, so it never halts the queue. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit. The write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
+A halt aborts every job of the queue, discards its records that are not yet written, and stops fetching. The halt code is that of the first error, and a descriptor fetch error and a record write error of one queue in the same cycle give code 2. A descriptor fetch that returns after its queue stopped is discarded, with or without an error, so it never halts the queue. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. The halt code and halt index read zero while ``HALTED`` is low. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit. The write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
 
-Disabling a queue (``Q_CTRL.ENABLE`` cleared or its ``P_FORCE_DISABLE`` bit set) stops fetching at once. A descriptor fetch in progress completes and the descriptor is not dispatched, so the head does not advance. A job in flight is aborted and its record is written with ``ABORTED`` in ring order. A record already waiting is written. ``BUSY`` falls when the queue's jobs and records are gone. Enabling the queue again resumes from ``Q_HEAD``.
+Disabling a queue (``Q_CTRL.ENABLE`` cleared or its ``P_FORCE_DISABLE`` bit set) stops fetching at once. A descriptor fetch that the engine has started by the cycle in which the disabling write is carried out is in progress. It completes and the descriptor is not dispatched, so the head does not advance. Its read address can be presented after that write's response, once a read slot is free, and ``BUSY`` stays high until its data has returned. A job in flight is aborted and its record is written with ``ABORTED`` in ring order. A record already waiting is written. ``BUSY`` falls when the queue's jobs and records are gone. Enabling the queue again resumes from ``Q_HEAD``.
 
 A job that has not ended by the cycle in which the write response of the disabling register write is first offered is aborted. Its record carries ``ABORTED``, unless an error had aborted the job in an earlier cycle (a bus error, a failed modulus or hash check, or a failed slot read) and it keeps that status. A job ends two or more cycles after the last write response of its buffers is accepted, so a job whose last write response is accepted in the cycle before that register write response, or later, is always aborted.
 
@@ -309,4 +309,4 @@ An aborted job stops issuing work, drops its streams at the next block or beat b
 Timing and secrets
 ------------------
 
-The cycle count of an operation depends on its operation, parameter set, key source, the number of SHAKE128 blocks that SampleNTT needs for the public matrix, and the timing of the memory, the DRBG and the other job, and on nothing else. In particular a Decaps takes the same number of cycles for a valid and a tampered ciphertext. Matrix sampling depends on the public seed rho only.
+The cycle count of an operation depends on its operation, parameter set, key source, the number of SHAKE128 blocks that SampleNTT needs for the public matrix, and the addresses of its buffers, and the timing of the memory, the DRBG and the other job, and on nothing else. In particular a Decaps takes the same number of cycles for a valid and a tampered ciphertext. Matrix sampling depends on the public seed rho only.

@@ -107,7 +107,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed), `make coverage` and `make formal` (12 of 12 proofs) passed. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the descriptor fetch to the completion record, and for the ML-DSA engine from the `START` write to the status.
+Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed), `make coverage` and `make formal` (12 of 12 proofs) passed. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the cycle in which the read address of the descriptor fetch is taken to the cycle in which the write response of its completion record is taken, and for the ML-DSA engine from the `START` write to the status.
 
 ### ML-KEM engine
 
@@ -128,7 +128,7 @@ Every figure below names the target that measured it. The `make test` figures ar
 | grants of queues that post only refused descriptors, between two job starts of a backlogged Encaps queue | within the Scheduling section's bound (5 of 5 at the top level, 7 of 7 and 10 of 10 at the scheduler) | the bound | `make test` (`top.refused_flood`, `unit.sched_spec`) |
 | Decaps cycle count at the ports, valid against tampered ciphertexts and other secret inputs | equal at all three parameter sets, key in memory and in a slot (table below) | equal | `make test` (`top.ct_decaps`, `top.ct_decaps_slot`) |
 
-Cycle counts at the ports, from the descriptor fetch to the completion record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
+Cycle counts at the ports, from the read address of the descriptor fetch to the write response of its record, with jobs run one at a time. The secret inputs are changed with the matrix seed rho fixed, and in the KeyGen and Encaps rows rho is also changed to seeds whose matrices take the same SHAKE128 blocks entry by entry. Every count of a row and parameter set was equal.
 
 | job | secret inputs compared | ML-KEM-512 | ML-KEM-768 | ML-KEM-1024 | measured by |
 | --- | --- | --- | --- | --- | --- |
