@@ -48,6 +48,7 @@ module dpq_dsa_dma
   localparam int unsigned BYTE_COUNT_W = $clog2(AXI_DATA_WIDTH / 8) + 1;
 
   logic                          halt;
+  logic                          bus_error;
   logic                          fault_latched;
   logic                          draining;
   logic                          fault_now;
@@ -72,6 +73,11 @@ module dpq_dsa_dma
   // outstanding, so that late responses never meet a new job
   assign fault_now = rd_fault || wr_fault;
   assign halt = dma.abort || fault_latched || draining || fault_now;
+
+  // the error response holds back both address channels in its own cycle, because fault rises
+  // only a cycle later, from the response registers
+  assign bus_error = (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) ||
+      (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +113,7 @@ module dpq_dsa_dma
       .clk(clk),
       .rst_n(rst_n),
       .halt(halt),
+      .bus_error(bus_error),
       .stream_id(dma.stream_id),
       .seg_valid(dma.rd_valid),
       .seg_ready(dma.rd_ready),
@@ -172,6 +179,7 @@ module dpq_dsa_dma
       .clk(clk),
       .rst_n(rst_n),
       .halt(halt),
+      .bus_error(bus_error),
       .stream_id(dma.stream_id),
       .cmd_valid(dma.wr_valid),
       .cmd_ready(dma.wr_ready),

@@ -38,6 +38,7 @@ module dpq_dsa_dma_chk
     input logic                        arready,
     input logic                        rvalid,
     input logic                        rready,
+    input logic [                 1:0] rresp,
     input logic                        rlast,
     input logic [      DSA_ADDR_W-1:0] awaddr,
     input logic [                 7:0] awlen,
@@ -50,6 +51,7 @@ module dpq_dsa_dma_chk
     input logic                        wlast,
     input logic                        wvalid,
     input logic                        wready,
+    input logic [                 1:0] bresp,
     input logic                        bvalid,
     input logic                        bready
 );
@@ -64,10 +66,14 @@ module dpq_dsa_dma_chk
   logic               w_fire;
   logic               w_end;
   logic               b_fire;
+  logic               r_error;
+  logic               b_error;
   logic [COUNT_W-1:0] reads_open;
   logic [COUNT_W-1:0] writes_open;
-  logic [COUNT_W-1:0] w_bursts_open;
+  logic [COUNT_W-1:0] w_lasts_open;
   logic               stopped;
+  logic               bus_failed;
+  logic               flush_q;
 
   assign ar_fire = arvalid && arready;
   assign r_end   = rvalid && rready && rlast;
@@ -75,17 +81,20 @@ module dpq_dsa_dma_chk
   assign w_fire  = wvalid && wready;
   assign w_end   = w_fire && wlast;
   assign b_fire  = bvalid && bready;
+  assign r_error = rvalid && rready && rresp[1];
+  assign b_error = b_fire && bresp[1];
 
-  // transactions accepted and not yet ended
+  // transactions accepted and not yet ended, write addresses and last data beats apart because
+  // a burst's data may go ahead of its address
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reads_open <= '0;
-      writes_open <= '0;
-      w_bursts_open <= '0;
+      reads_open   <= '0;
+      writes_open  <= '0;
+      w_lasts_open <= '0;
     end else begin
-      reads_open <= reads_open + COUNT_W'(ar_fire) - COUNT_W'(r_end);
-      writes_open <= writes_open + COUNT_W'(aw_fire) - COUNT_W'(b_fire);
-      w_bursts_open <= w_bursts_open + COUNT_W'(aw_fire) - COUNT_W'(w_end);
+      reads_open   <= reads_open + COUNT_W'(ar_fire) - COUNT_W'(r_end);
+      writes_open  <= writes_open + COUNT_W'(aw_fire) - COUNT_W'(b_fire);
+      w_lasts_open <= w_lasts_open + COUNT_W'(w_end) - COUNT_W'(b_fire);
     end
   end
 
@@ -95,6 +104,21 @@ module dpq_dsa_dma_chk
       stopped <= 1'b0;
     end else if (err) begin
       stopped <= 1'b1;
+    end
+  end
+
+  // from an error response to the end of the abort after it, drain included
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_failed <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+      if (r_error || b_error) begin
+        bus_failed <= 1'b1;
+      end else if (flush_q && !flush) begin
+        bus_failed <= 1'b0;
+      end
     end
   end
 
@@ -163,15 +187,29 @@ module dpq_dsa_dma_chk
   a_aw_user :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) aw_fire |-> awuser == stream_id);
 
-  // a response only after its data
+  // a response only after its address and its last data beat, in either order
   a_b_after_w :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) writes_open >= w_bursts_open);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) b_fire |-> writes_open != '0 && w_lasts_open != '0);
 
   // no new request from an error to the abort
   a_no_request_after_error :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) stopped |-> !ar_take && !aw_take);
   a_no_request_in_halt :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) halt |-> !ar_take && !aw_take);
+
+  // no address rises after the cycle of an error response, and one on offer waits for its ready
+  a_no_address_after_bus_error :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bus_failed && $past(
+      rst_n
+  ) |-> (!arvalid || $past(
+      arvalid && !arready
+  )) && (!awvalid || $past(
+      awvalid && !awready
+  )));
 
   // idle means nothing outstanding on the bus
   a_idle_quiet :
@@ -203,7 +241,9 @@ module dpq_dsa_dma_chk
   a_rd_none_after_error :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) stopped && rd_valid |-> $past(
+  )) $past(
+      rst_n
+  ) && stopped && rd_valid |-> $past(
       rd_valid && !rd_ready
   ));
 
@@ -265,6 +305,7 @@ bind dpq_dsa_dma dpq_dsa_dma_chk #(
     .arready(m_axi_arready),
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),
+    .rresp(m_axi_rresp),
     .rlast(m_axi_rlast),
     .awaddr(m_axi_awaddr),
     .awlen(m_axi_awlen),
@@ -277,6 +318,7 @@ bind dpq_dsa_dma dpq_dsa_dma_chk #(
     .wlast(m_axi_wlast),
     .wvalid(m_axi_wvalid),
     .wready(m_axi_wready),
+    .bresp(m_axi_bresp),
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready)
 );

@@ -8,6 +8,7 @@ module dpq_dsa_dma_rd
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          halt,
+    input  logic                          bus_error,
     input  logic     [DSA_AXI_USER_W-1:0] stream_id,
     // read segments
     input  logic                          seg_valid,
@@ -196,7 +197,7 @@ module dpq_dsa_dma_rd
 
   // the buffer space of every burst is held from its address to the packer's read
   assign credit_ok = reserved + CREDIT_W'(burst_beats) <= CREDIT_W'(BUF_BEATS);
-  assign ar_take = burst_ready && !halt && credit_ok && reads_out < READS_MAX &&
+  assign ar_take = burst_ready && !halt && !bus_error && credit_ok && reads_out < READS_MAX &&
       (!ar_valid || m_axi_arready);
 
   always_ff @(posedge clk) begin

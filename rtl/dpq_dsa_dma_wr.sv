@@ -7,6 +7,7 @@ module dpq_dsa_dma_wr
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            halt,
+    input  logic                            bus_error,
     input  logic     [  DSA_AXI_USER_W-1:0] stream_id,
     // sigma command
     input  logic                            cmd_valid,
@@ -202,8 +203,8 @@ module dpq_dsa_dma_wr
   assign head_span = head_bytes + BYTES_W'(BEAT_BYTES - 1);
   assign head_beats = BEAT_COUNT_W'(head_span >> SHIFT);
   assign head_last_bytes = BEAT_BYTES_W'(head_bytes - BYTES_W'({head_beats - 1'b1, SHIFT'(0)}));
-  assign aw_take = !burst_empty && !halt && !order_full && writes_out < WRITES_MAX &&
-      (!aw_valid || m_axi_awready);
+  assign aw_take = !burst_empty && !halt && !bus_error && !order_full &&
+      writes_out < WRITES_MAX && (!aw_valid || m_axi_awready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -219,6 +219,21 @@ module tb_dsa_dma_bench
     end
   end
 
+  // no address may rise after the cycle of an error response until the abort that follows ends;
+  // one still waiting for ready stays up until taken
+  bit              bus_failed = 0;
+  bit              ar_waiting = 0;
+  bit              aw_waiting = 0;
+  bit              abort_q = 0;
+  longint unsigned failed_cycle = 0;
+  int              error_responses = 0;
+  longint unsigned ar_beats_taken = 0;
+  longint unsigned aw_beats_taken = 0;
+  bit              error_ar_free = 0;
+  bit              error_aw_free = 0;
+  longint unsigned error_ar_beats = 0;
+  longint unsigned error_aw_beats = 0;
+
   task automatic check_beat();
     int unsigned count = int'(rd.nbytes);
     checks++;
@@ -424,6 +439,7 @@ module tb_dsa_dma_bench
                             input int unsigned sink, input int unsigned source,
                             input int unsigned gap);
     mem.ready_percent = ready;
+    mem.wready_percent = ready;
     mem.valid_percent = valid;
     sink_percent = sink;
     source_percent = source;
@@ -945,6 +961,161 @@ module tb_dsa_dma_bench
     report(errors_at_start);
   endtask
 
+  // error cases in which an address channel was free and had requests left in the error's cycle
+  int exposed_read_ar = 0;
+  int exposed_read_aw = 0;
+  int exposed_write_aw = 0;
+  int exposed_write_ar = 0;
+
+  function automatic longint unsigned bus_beats(input longint unsigned addr,
+                                                input longint unsigned len);
+    segment_t s;
+    s.addr = addr;
+    s.len  = len;
+    return longint'(segment_beats(s));
+  endfunction
+
+  // a read error under a slow, uneven memory, with a sigma write alongside in some cases
+  task automatic read_error_timing_case(input int unsigned beat, input bit with_write,
+                                        input int unsigned index, input string what);
+    int errors_at_start = errors;
+    int err_before = err_pulses;
+    int responses_before = error_responses;
+    int waited = 0;
+    longint unsigned ar_base = ar_beats_taken;
+    longint unsigned aw_base = aw_beats_taken;
+    longint unsigned sk_addr = 64'h6_0000_0000 + 64'(index) * 64'h1_0000;
+    longint unsigned msg_addr = sk_addr + 64'h8003;
+    longint unsigned sig_addr = 64'h2_8000_0000 + 64'(index) * 64'h1_0000;
+    longint unsigned read_needed = bus_beats(sk_addr, 2560) + bus_beats(msg_addr, 1000);
+    longint unsigned write_needed = bus_beats(sig_addr, 2420);
+    name = what;
+    mem.clear_log();
+    clear_expectations();
+    mem.read_error_beat = longint'(mem.read_beats + beat);
+    mem.read_error_resp = DSA_AXI_RESP_SLVERR;
+    fork
+      begin
+        send_segment(sk_addr, 2560, 0, 0, 1);
+        send_segment(msg_addr, 1000, 1, 16'h0300, 1);
+      end
+      if (with_write) send_sigma(sig_addr, 2420, 400 + index);
+    join_none
+    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat ($urandom_range(1, 20)) @(negedge clk);
+    checks++;
+    if (err_pulses != err_before + 1) fail("no err pulse");
+    else if (err_seen != DSA_BUS_READ_SLVERR) fail($sformatf("err_code %0d", err_seen));
+    if (error_responses == responses_before) fail("no error response on the bus");
+    if (error_ar_free && error_ar_beats - ar_base < read_needed) exposed_read_ar++;
+    if (with_write && error_aw_free && error_aw_beats - aw_base < write_needed) exposed_read_aw++;
+    abort_and_drain(what);
+    mem.read_error_beat = -1;
+    report(errors_at_start);
+  endtask
+
+  task automatic test_read_error_timing();
+    int unsigned sk_beats = 2560 / BEAT_BYTES;
+    int unsigned points[8] = '{0, 1, 2, 7, 8, 15, 16, 31};
+    name = "read_error_timing";
+    set_timing(50, 100, 100, 100, 0);
+    mem.latency = 1;
+    mem.latency_spread = 299;
+    for (int i = 0; i < 40; i++) begin
+      int unsigned beat = (i < 8) ? points[i] : $urandom_range(0, sk_beats - 1);
+      read_error_timing_case(beat, i % 3 == 2, i, $sformatf("read_error_timing_%0d", i));
+    end
+    mem.latency = 100;
+    mem.latency_spread = 0;
+    set_timing(100, 100, 100, 100, 0);
+    $display("w%0d: read errors with a free address channel and requests left: AR %0d, AW %0d",
+             AXI_DATA_WIDTH, exposed_read_ar, exposed_read_aw);
+    checks++;
+    if (exposed_read_ar == 0) fail("no read error came with AR free and bursts left");
+    if (exposed_read_aw == 0) fail("no read error came with AW free and bursts left");
+  endtask
+
+  // a write error in one of sigma's first bursts, with reads alongside in some cases
+  task automatic write_error_timing_case(input int unsigned burst, input bit with_read,
+                                         input int unsigned index, input string what);
+    int errors_at_start = errors;
+    int err_before = err_pulses;
+    int done_before = wr_done_pulses;
+    int responses_before = error_responses;
+    int waited = 0;
+    longint unsigned ar_base = ar_beats_taken;
+    longint unsigned aw_base = aw_beats_taken;
+    longint unsigned sig_addr = 64'h2_9000_0000 + 64'(index) * 64'h1_0000;
+    longint unsigned sk_addr = 64'h6_8000_0000 + 64'(index) * 64'h1_0000;
+    longint unsigned read_needed = bus_beats(sk_addr, 4032);
+    longint unsigned write_needed = bus_beats(sig_addr, 2420);
+    name = what;
+    mem.clear_log();
+    clear_expectations();
+    mem.ready_percent = $urandom_range(50, 100);
+    mem.write_error_burst = longint'(mem.write_bursts) + burst;
+    mem.write_error_resp = DSA_AXI_RESP_SLVERR;
+    fork
+      send_sigma(sig_addr, 2420, 500 + index);
+      if (with_read) send_segment(sk_addr, 4032, 0, 0, 1);
+    join_none
+    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat ($urandom_range(1, 20)) @(negedge clk);
+    checks++;
+    if (err_pulses != err_before + 1) fail("no err pulse");
+    else if (err_seen != DSA_BUS_WRITE_SLVERR) fail($sformatf("err_code %0d", err_seen));
+    if (error_responses == responses_before) fail("no error response on the bus");
+    if (error_aw_free && error_aw_beats - aw_base < write_needed) exposed_write_aw++;
+    if (with_read && error_ar_free && error_ar_beats - ar_base < read_needed) exposed_write_ar++;
+    abort_and_drain(what);
+    checks++;
+    if (wr_done_pulses != done_before) fail("wr_done after a write error");
+    mem.write_error_burst = -1;
+    report(errors_at_start);
+  endtask
+
+  task automatic test_write_error_timing();
+    name = "write_error_timing";
+    set_timing(100, 100, 100, 100, 0);
+    mem.latency = 1;
+    mem.latency_spread = 11;
+    for (int i = 0; i < 40; i++) begin
+      write_error_timing_case($urandom_range(0, 3), i % 2 == 1, i, $sformatf(
+                              "write_error_timing_%0d", i));
+    end
+    mem.latency = 100;
+    mem.latency_spread = 0;
+    set_timing(100, 100, 100, 100, 0);
+    $display("w%0d: write errors with a free address channel and requests left: AW %0d, AR %0d",
+             AXI_DATA_WIDTH, exposed_write_aw, exposed_write_ar);
+    checks++;
+    if (exposed_write_aw == 0) fail("no write error came with AW free and bursts left");
+    if (exposed_write_ar == 0) fail("no write error came with AR free and bursts left");
+  endtask
+
+  // sigma's beats, WLAST among them, go while their address waits for a rare AWREADY
+  task automatic test_data_before_address();
+    int errors_at_start = errors;
+    int unsigned first = mem.data_first_bursts;
+    name = "data_before_address";
+    set_timing(2, 100, 100, 100, 0);
+    mem.wready_percent = 100;
+    write_and_check(64'h2_A000_0000, 2420, 600, name);
+    write_and_check(64'h2_A001_1010, 4627, 601, name);
+    set_timing(100, 100, 100, 100, 0);
+    $display("w%0d: %0d bursts ended their data before their address", AXI_DATA_WIDTH,
+             mem.data_first_bursts - first);
+    checks++;
+    if (mem.data_first_bursts == first) fail("no burst ended its data before its address");
+    report(errors_at_start);
+  endtask
+
   initial begin
     done = 1'b0;
     idle_inputs();
@@ -964,9 +1135,54 @@ module tb_dsa_dma_bench
     test_abort();
     test_abort_pulse();
     test_reset_mid_traffic();
+    test_read_error_timing();
+    test_write_error_timing();
+    test_data_before_address();
     if (errors != 0) $fatal(1, "FAIL: w%0d %0d errors", AXI_DATA_WIDTH, errors);
     $display("w%0d: %0d checks", AXI_DATA_WIDTH, checks);
     done = 1'b1;
+  end
+
+  // the monitor comes after the initial block so that the tests above keep their random draws
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_failed <= 0;
+      ar_waiting <= 0;
+      aw_waiting <= 0;
+      abort_q <= 0;
+    end else begin
+      if (bus_failed && arvalid && !ar_waiting)
+        fail($sformatf(
+             "ARVALID rose in cycle %0d after the error response of cycle %0d",
+             cycle_count,
+             failed_cycle
+             ));
+      if (bus_failed && awvalid && !aw_waiting)
+        fail($sformatf(
+             "AWVALID rose in cycle %0d after the error response of cycle %0d",
+             cycle_count,
+             failed_cycle
+             ));
+      ar_waiting <= arvalid && !arready;
+      aw_waiting <= awvalid && !awready;
+      abort_q <= dma.abort;
+      if (arvalid && arready) ar_beats_taken <= ar_beats_taken + arlen + 1;
+      if (awvalid && awready) aw_beats_taken <= aw_beats_taken + awlen + 1;
+      if ((rvalid && rready && rresp[1]) || (bvalid && bready && bresp[1])) begin
+        error_responses <= error_responses + 1;
+        if (!bus_failed) begin
+          // whether either channel could have taken a new address in this cycle
+          failed_cycle   <= cycle_count;
+          error_ar_free  <= !arvalid || arready;
+          error_aw_free  <= !awvalid || awready;
+          error_ar_beats <= ar_beats_taken + ((arvalid && arready) ? arlen + 1 : 0);
+          error_aw_beats <= aw_beats_taken + ((awvalid && awready) ? awlen + 1 : 0);
+        end
+        bus_failed <= 1;
+      end else if (abort_q && !dma.abort) begin
+        bus_failed <= 0;
+      end
+    end
   end
 
 endmodule

@@ -62,8 +62,11 @@ module tb_dsa_dma_mem
 
   // behaviour, set by the tests
   int unsigned ready_percent = 100;
+  int unsigned wready_percent = 100;
   int unsigned valid_percent = 100;
   int unsigned latency = 100;
+  // each read and write response comes up to this many cycles later still, in order
+  int unsigned latency_spread = 0;
   logic [7:0] expected_user = '0;
   // an error response on the read beat or write burst of this number, counted from zero
   longint read_error_beat = -1;
@@ -89,6 +92,8 @@ module tb_dsa_dma_mem
   bit read_failed = 0;
   logic [7:0] written[longint unsigned];
   int unsigned rewrites = 0;
+  // write bursts whose last beat was taken before their address
+  int unsigned data_first_bursts = 0;
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -97,6 +102,11 @@ module tb_dsa_dma_mem
 
   function automatic bit coin(int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic longint unsigned due_at();
+    if (latency_spread == 0) return cycle + latency;
+    return cycle + latency + $urandom_range(0, latency_spread);
   endfunction
 
   function automatic void check_burst(string kind, logic [DSA_ADDR_W-1:0] addr, logic [7:0] len,
@@ -126,7 +136,7 @@ module tb_dsa_dma_mem
         b.addr = araddr;
         b.beats = int'(arlen) + 1;
         b.beat = 0;
-        b.due = cycle + latency;
+        b.due = due_at();
         b.resp = DSA_AXI_RESP_OKAY;
         b.ordinal = int'(ar_count);
         read_queue.push_back(b);
@@ -205,7 +215,7 @@ module tb_dsa_dma_mem
         data_queue.push_back(d);
       end
       awready <= coin(ready_percent);
-      wready  <= coin(ready_percent);
+      wready  <= coin(wready_percent);
 
       // data pairs with addresses in order, a burst is stored beat by beat
       while (write_queue.size() != 0 && data_queue.size() != 0) begin
@@ -228,10 +238,11 @@ module tb_dsa_dma_mem
               write_error_addr < longint'(b.addr) + longint'(b.beats * BEAT_BYTES))
             b.resp = write_error_resp;
           write_bursts++;
-          b.due = cycle + latency;
+          b.due = due_at();
           resp_queue.push_back(b);
         end
       end
+      if (wvalid && wready && wlast && data_queue.size() != 0) data_first_bursts++;
 
       if (bvalid && bready) begin
         void'(resp_queue.pop_front());
