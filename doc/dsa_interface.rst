@@ -187,7 +187,7 @@ Reads start at the buffer's address rounded down to a multiple of W/8 bytes and 
 
 Sigma is written in bursts of at most 128 bytes that never cross a 4 KB boundary, starting at ``SIG_ADDR``. ``WSTRB`` is set exactly for the bytes of sigma, so no byte outside it is written. The engine issues a write address only when it holds all the burst's data. ``WVALID`` of a burst rises in the cycle after its ``AWVALID`` first rises, or in the cycle after the previous burst's last beat if that is later, and stays high until the burst's last beat is taken. Sigma's last write response ends the job.
 
-A ``SLVERR`` or ``DECERR`` on any read beat or write response ends the job with ``BUS_ERROR``. No ``ARVALID`` or ``AWVALID`` rises after the cycle in which that beat or response is taken, whichever channel it came on. An address already presented stays until it is taken, as AXI4 requires. The engine still sends the write data of every write address already issued, and waits for every outstanding response (discarding read data) before its final scrub and the status.
+A ``SLVERR`` or ``DECERR`` on any read beat or write response ends the job with ``BUS_ERROR``. After the cycle in which that beat or response is taken, whichever channel it came on, no new read or write address is offered: ``ARVALID`` and ``AWVALID`` do not rise, and do not stay high past a handshake for another address. An address already presented stays until it is taken, as AXI4 requires. The engine still sends the write data of every write address already issued, and waits for every outstanding response (discarding read data) before its final scrub and the status.
 
 DRBG port
 ---------

@@ -75,7 +75,10 @@ ML-DSA signing engine
 - The register file decodes a write and raises ``job.abort`` in the cycle the address and data are taken, straight from the AXI4-Lite inputs. Synthesized alone it met the clock with 3 ps to spare by the synthesis estimate. The whole engine meets it with 49 ps (``make synth-dsa``).
 - After a bus error the DMA takes no new request until the sequencer's abort and the end of every outstanding transaction, so it relies on the sequencer always raising the abort.
 - The codec's ``flag`` for an aborted command is 1 for ``UNPACK_ETA``, ``CHECK_Z`` and ``HINT`` and 0 for the others, which the units document does not give. An unknown operation code ends at once in the codec and the polynomial unit, and no test drives one.
-- The top-level testbench accepts a ``CYCLES`` that counts the span between the ``START`` write and the status with or without one of its ends, fixed by the first job of a test, because the specification counts cycles from the one in which the write is carried out, which the ports do not show. Its AXI checker allows a new address in the one cycle after an error response.
+- The top-level testbench accepts a ``CYCLES`` that counts the span between the ``START`` write and the status with or without one of its ends, fixed by the first job of a test, because the specification counts cycles from the one in which the write is carried out, which the ports do not show.
+- The top-level memory model answers every beat of a burst that holds a faulted word with the error, so an error beat after good beats of the same burst is driven only by ``unit.dsa_dma``. At a 64-bit bus, ``dsa.bus_error_read_sk65_w64`` caught the one-cycle-late read address of the previous DMA in 1 of its 40 jobs.
+- No checker times the rise of ``WVALID`` against the ``AWVALID`` of its burst, as the AXI4 manager section gives it.
+- ``unit.dsa_dma`` requires that some read-error case leaves a beat on offer when the error comes, which depends on the random draws. At seed 1, which ``make test`` uses, it holds, and at seeds 13, 14 and 15 no case reaches it and the test fails.
 - Hedged jobs that may end before their first iteration (``SK_INVALID``, read errors) are run deterministic in the top-level tests, because a DRBG word on offer cannot be withdrawn, so the DRBG words of such jobs are not checked.
 - The resets in the loop and in the sigma write of ``dsa.reset_loop`` and ``dsa.reset_sigma`` are timed from an earlier run of the same job. Nothing at the ports confirms that a reset landed in the loop rather than next to it.
 - The proofs ``dsa_sig_gate`` and ``dsa_one_status`` cut the sequencer's issue condition, so they do not show that the accepting decision waits for every check of its iteration, nor that a started job ends at all. The sequencer's checker asserts the first in simulation (``a_write_accepted``).

@@ -29,6 +29,8 @@ OKAY, SLVERR, DECERR = 0, 2, 3
 TOP = 1 << 40
 PAGE = 0x1000
 FILL = 0x5A
+MAX_BURST = 128
+EARLY_SK_BYTES = 1536
 SIZES = {Pset.ML_DSA_44: 44, Pset.ML_DSA_65: 65, Pset.ML_DSA_87: 87}
 PSET_OF = {44: Pset.ML_DSA_44, 65: Pset.ML_DSA_65, 87: Pset.ML_DSA_87}
 INIT_LIMIT = 1000
@@ -798,6 +800,92 @@ def bus_error_write(b):
         outcome = b.run(job, faults=[WriteFault(job.sig_addr + offset, resp)])
         assert outcome.status == Status.BUS_ERROR and outcome.detail in (Bus.WRITE_SLVERR, Bus.WRITE_DECERR)
     b.sign_pure(65, "bus write", b.bytes(30))
+
+
+# error responses under random memory timing
+
+
+def read_errors(b, sizes, resp, jobs, seed):
+    """Deterministic RAW jobs, each with one bus word of sk answering resp, while reads come back 1
+    to 300 cycles after their address, ARREADY is high in about half of the cycles and R beats are
+    offered in about half. The faulty word moves through the first 1,536 bytes of sk, past its
+    first burst, so that sk and message reads are still to be issued when the error arrives, and
+    every fourth job takes a word anywhere in sk."""
+    b.init(timing=(1, 300, 1, 300, 50, 50, 100, 100, 100), seed=seed)
+    word = b.width // 8
+    for number in range(jobs):
+        size = sizes[number % len(sizes)]
+        params = mldsa.PARAMETER_SETS[size]
+        pair = key_pair(size, seed_bytes(f"read error {size}"))
+        job, _ = b.pure_job(size, pair, b.bytes(b.rng.randrange(100, 2000)), mode=Mode.RAW,
+                            msg_offset=b.rng.randrange(PAGE))
+        if number % 4 == 3:
+            offset = b.rng.randrange(params.sk_bytes)
+        else:
+            span = EARLY_SK_BYTES - MAX_BURST
+            offset = MAX_BURST + (number * span + b.rng.randrange(span)) // jobs
+        b.s.note(f"error on the bus word of sk byte {offset}")
+        outcome = b.run(job, faults=[ReadFault(job.sk_addr + offset, resp)])
+        assert outcome.status == Status.BUS_ERROR and outcome.detail == dsa_engine.bus_detail(resp, False)
+    b.sign_raw(sizes[0], "read error", b.bytes(100))
+
+
+@test
+def bus_error_read_sk44(b):
+    read_errors(b, (44,), Resp.SLVERR, 40, 11)
+
+
+@test
+def bus_error_read_sk65(b):
+    read_errors(b, (65,), Resp.SLVERR, 40, 12)
+
+
+@test
+def bus_error_read_sk87(b):
+    read_errors(b, (87,), Resp.SLVERR, 40, 13)
+
+
+@test
+def bus_error_read_decerr(b):
+    read_errors(b, (44, 65, 87), Resp.DECERR, 30, 14)
+
+
+def write_errors(b, jobs, seed):
+    """ML-DSA-44 jobs in MU mode with one sigma byte in the first four bursts answering SLVERR.
+    Each job answers its write bursts a fixed 1 to 12 cycles after their last beat, the value
+    stepping from job to job, and raises AWREADY in 50% to 100% of the cycles."""
+    b.init(seed=seed)
+    size = 44
+    for number in range(jobs):
+        pair = key_pair(size, seed_bytes(f"write error {number % 3}"))
+        job = b.mu_job(size, pair, mldsa.pure_message(b.bytes(b.rng.randrange(1, 40))))
+        latency = 1 + number % 12
+        b.s.cmd("timing", 100, 100, latency, latency, 100, 100, b.rng.choice((50, 70, 90, 100)), 100, 100)
+        offset = b.rng.randrange(4 * MAX_BURST)
+        b.s.note(f"error on sigma byte {offset}, write latency {latency}")
+        outcome = b.run(job, faults=[WriteFault(job.sig_addr + offset, Resp.SLVERR)])
+        assert outcome.status == Status.BUS_ERROR and outcome.detail == Bus.WRITE_SLVERR
+    b.sign_mu(size, "write error", mldsa.pure_message(b.bytes(20)))
+
+
+@test
+def bus_error_write_mu44_a(b):
+    write_errors(b, 24, 21)
+
+
+@test
+def bus_error_write_mu44_b(b):
+    write_errors(b, 24, 22)
+
+
+@test
+def sigma_w_early(b):
+    """Sigma written with AWREADY high in 2% of the cycles and WREADY always high, so that write
+    data can be taken before its address."""
+    b.init(timing=(100, 100, 1, 12, 100, 100, 2, 100, 100), seed=31)
+    for size in (44, 65, 87):
+        b.sign_mu(size, "early data", mldsa.pure_message(b.bytes(30)))
+    b.sign_pure(44, "early data", b.bytes(200), ctx=b.bytes(7))
 
 
 # abort and reset

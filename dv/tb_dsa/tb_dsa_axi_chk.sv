@@ -93,10 +93,15 @@ module tb_dsa_axi_chk
     if ((addr % PAGE_BYTES) + bytes > PAGE_BYTES) fail({what, ": burst crosses a 4 KB boundary"});
     if (job.abort_cycle != 0 && cycle > job.abort_cycle + ABORT_ISSUE_CYCLES)
       fail($sformatf("%s: issued %0d cycles after the abort", what, cycle - job.abort_cycle));
-    // the cycle after an error response is still allowed, because the address of that cycle was
-    // decided in the cycle the response arrived
-    if (job.error_cycle != 0 && cycle > job.error_cycle + 1)
-      fail($sformatf("%s: issued %0d cycles after an error response", what, cycle - job.error_cycle
+    // an address first offered in the cycle of the error response is allowed, one offered in any
+    // later cycle is not
+    if (job.error_cycle != 0 && cycle > job.error_cycle)
+      fail($sformatf(
+           "%s: first offered in cycle %0d, %0d cycles after the error response in cycle %0d",
+           what,
+           cycle,
+           cycle - job.error_cycle,
+           job.error_cycle
            ));
   endfunction
 
