@@ -28,6 +28,9 @@ module dpq_sched_deficit_chk
 
   localparam int unsigned CHARGE_DELAY = 4;
   localparam longint BALANCE_MIN = -(longint'(1) << (BALANCE_W - 1));
+  localparam logic signed [BALANCE_W-1:0] CAP_RESET = BALANCE_W'(
+      longint'(QUANTUM_RESET) * WEIGHT_LCM
+  );
 
   // the cap in balance units, w * QUANTUM cycles whatever the weight
   logic signed [BALANCE_W-1:0] cap;
@@ -35,10 +38,19 @@ module dpq_sched_deficit_chk
   logic signed [BALANCE_W-1:0] cap_2;
   logic signed [BALANCE_W-1:0] cap_3;
   assign cap = BALANCE_W'(longint'(quantum) * WEIGHT_LCM);
+
+  // the delays start at the cap of the reset quantum, because the properties read them in the
+  // first edges after a reset too short to fill them
   always_ff @(posedge clk) begin
-    cap_1 <= cap;
-    cap_2 <= cap_1;
-    cap_3 <= cap_2;
+    if (!rst_n) begin
+      cap_1 <= CAP_RESET;
+      cap_2 <= CAP_RESET;
+      cap_3 <= CAP_RESET;
+    end else begin
+      cap_1 <= cap;
+      cap_2 <= cap_1;
+      cap_3 <= cap_2;
+    end
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue

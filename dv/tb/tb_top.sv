@@ -1899,6 +1899,17 @@ module tb_top
 
   task automatic run_test();
     num_queues = NUM_QUEUES;
+    // a power-up reset of exactly this many edges, in place of the first asked reset
+    if ($value$plusargs("power_up_reset=%d", reset_length)) begin
+      if (reset_length == 0) begin
+        fail("+power_up_reset must be at least 1");
+        finish_test();
+        return;
+      end
+      reset_taken = reset_asks;
+      reset_count = reset_length - 1;
+      note($sformatf("power-up reset length %0d", reset_length));
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
     if (!$value$plusargs("casedir=%s", case_dir)) begin
       fail("no +casedir given");
