@@ -24,10 +24,10 @@ Tests
      - 22 (codec, cpl, deficit, dma, fairness, keccak, keystore, poly, ram, regs, sampler, sched, sched_spec, seq, spad, and the ML-DSA units dsa_codec, dsa_dma, dsa_poly, dsa_regs, dsa_sampler, dsa_seq, dsa_spad)
    * - ``top.<name>``, listed in ``dv/tests/top_tests.txt`` with their build parameters, each running a script and expected values that ``dv/tb/cases.py`` writes from the model
      - ``dv/tb/tb_top.sv``, file list ``dv/tb/sim.f``
-     - 77, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 11 others run builds at the ends of the parameter ranges
+     - 87, of which 17 are seeds of the constrained-random test (10 ``random_N`` and 7 ``random_wide_N``) and 15 others run builds at the ends of the parameter ranges
    * - ``dsa.<name>``, the ML-DSA engine's tests, listed in ``dv/tests/dsa_top_tests.txt``, with scripts and expected values that ``dv/tb_dsa/cases.py`` writes from its model
      - ``dv/tb_dsa/tb_dsa_top.sv``, file list ``dv/tb_dsa/sim.f``
-     - 47, described in the section "ML-DSA signing engine"
+     - 60, described in the section "ML-DSA signing engine"
 
 The register driver of the top-level testbench can hold an access until the cycle before a chosen one, so that its handshakes land in that cycle, and the test fails when they do not. These tests use it, or place buffers at the top of the address space:
 
@@ -37,7 +37,7 @@ The register driver of the top-level testbench can hold an access until the cycl
 
 The file list of each unit testbench holds the bound checkers of the units it compiles. The top-level list holds every checker of ``rtl/dpq_chk.f`` and the isolation checkers of the sequencer, the write engine and the register file, so their assertions run in every top-level test. ``make regress`` and ``make perf`` run outside CI and are described below. The gate-level runs of ``make gate`` are described in Implementation, section "Gate-level simulation".
 
-The checkers judge each clock edge by the reset that the registers sample at it. A disable clause is evaluated on the current value of its expression, and after the edge at which the testbench raises ``rst_n`` that value is already high, so a reset of one edge would not disable the assertions of its own edge. Every assertion and cover property of ``rtl/*_chk.sv`` and ``dv/formal/*_chk.sv`` is therefore disabled on ``!$sampled(rst_n)``. One that detects a change from the previous edge (``$rose``, ``$fell``, or a value against its ``$past``) also requires ``$past(rst_n)``, because the reset itself moves the state. A reset of one edge is thus checked as a longer one is, and the first edge after it is checked. ``unit.keccak`` resets the Keccak unit for one edge while an output beat waits for ready, followed by a command in the first cycle after it.
+The checkers judge each clock edge by the reset that the registers sample at it. A disable clause is evaluated on the current value of its expression, and after the edge at which the testbench raises ``rst_n`` that value is already high, so a reset of one edge would not disable the assertions of its own edge. Every assertion and cover property of ``rtl/*_chk.sv`` and ``dv/formal/*_chk.sv`` is therefore disabled on ``!$sampled(rst_n)``. One that detects a change from the previous edge (``$rose``, ``$fell``, or a value against its ``$past``) also requires ``$past(rst_n)``, because the reset itself moves the state. A reset of one edge is thus checked as a longer one is, and the first edge after it is checked. The tests ``top.*_reset1_*``, ``top.*_reset2_*``, ``dsa.*_reset1_*`` and ``dsa.*_reset2_*`` start from the simulator's random initial state with a power-up reset of one or two edges (``+power_up_reset``), at 16 and 32 queues for the ML-KEM engine. ``unit.keccak`` resets the Keccak unit for one edge while an output beat waits for ready, followed by a command in the first cycle after it.
 
 Scheduling rules
 ~~~~~~~~~~~~~~~~
@@ -217,7 +217,7 @@ Every file of the ML-DSA engine is above 90% except ``dpq_dsa_seq_decode``, at 8
    * - ``dpq_dsa_seq_ctl``, the finish phase waiting for the units and the DMA to go idle
      - A job that reaches its end while a unit or the DMA is still busy. The microcode ends a job only after it has waited for the sigma writes or, at the loop limit, for every unit, so the wait is never taken. It is kept as a guard and not excluded.
 
-The ML-DSA top-level testbench adds three builds (the default, ``AXI_DATA_WIDTH=64`` and ``MIN_LOOP_LIMIT=2``) and its 47 tests, every test of ``dv/tests/dsa_top_tests.txt``. Run alone on a nearly idle machine of 8 cores, by the script of ``make coverage`` with ``--only '^dsa'``, they took 7.1 minutes and 36 processor-minutes, and the longest test (``dsa.reset_loop``) took 132 s. The whole target took 36 minutes and 156 processor-minutes on the same machine, shared with other jobs for part of the run, so the ML-DSA part is about a quarter of its work. Half as many builds as jobs run at once, because each build runs compiler jobs of its own.
+The ML-DSA top-level testbench adds three builds (the default, ``AXI_DATA_WIDTH=64`` and ``MIN_LOOP_LIMIT=2``) and every test of ``dv/tests/dsa_top_tests.txt``. Run alone on a nearly idle machine of 8 cores, by the script of ``make coverage`` with ``--only '^dsa'``, the 47 tests listed before the error-timing and short-reset tests took 7.1 minutes and 36 processor-minutes, and the longest test (``dsa.reset_loop``) took 132 s. The whole target took 36 minutes and 156 processor-minutes on the same machine, shared with other jobs for part of the run, so the ML-DSA part is about a quarter of its work. Half as many builds as jobs run at once, because each build runs compiler jobs of its own.
 
 Every cover property of the checkers was reached. Every checker carries cover properties. Those of the completion unit, DMA engines and read FIFO, key store, multiplier, polynomial unit and scratchpad are these:
 
@@ -592,16 +592,16 @@ Test                 What it checks
 ``unit.dsa_sampler`` RejNTTPoly, ExpandMask and SampleInBall behind the real Keccak unit against an implementation of FIPS 204 in the generator and hashlib, back-to-back matrix entries with a late drain, a crafted stream for the SampleInBall shortfall, abort and reset
 ``unit.dsa_codec``   every codec operation at the three parameter sets against an implementation of FIPS 204 in the generator, an out-of-range eta value at every position, the norm bounds on both sides, hint counts of omega and omega + 1, constant cycle counts, abort and reset
 ``unit.dsa_regs``    every register, rule and configuration boundary, refused writes while busy, the meetings of the specification, reset in traffic and an access in the first cycle after it
-``unit.dsa_dma``     read segments at every offset and many lengths, prefixes, 4 KB crossings, the top of the address space, sigma writes of the three sizes, errors in every phase, abort and reset, at both bus widths, with the read rate of a 65,536-byte segment
+``unit.dsa_dma``     read segments at every offset and many lengths, prefixes, 4 KB crossings, the top of the address space, sigma writes of the three sizes, errors in every phase and under random read and write latencies with no address after the cycle of an error response, write data ahead of its address, abort and reset, at both bus widths, with the read rate of a 65,536-byte segment
 ``unit.dsa_seq``     the sequencer with the real Keccak unit and behavioural models of the other units: the three parameter sets and modes, a reject by each check, ``SK_INVALID``, ``LOOP_LIMIT``, abort, read and write errors, ``CONFIG_ERROR`` and a reset in mid-job
 ==================== =========================================================================================================
 
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-``dv/tests/dsa_top_tests.txt`` lists 47 tests, run as ``dsa.NAME`` in ``tb_dsa_top`` (``dv/tb_dsa/``) with the cases that ``dv/tb_dsa/cases.py`` writes from the model. The testbench has an AXI4 memory with a 100-cycle latency, random ready stalls and error injection at a chosen read site or on sigma writes, a checker of the AXI rules (bursts, 4 KB, eight reads outstanding, ``AxUSER``, every input word read once, every sigma byte written once with exactly its strobes, nothing outside sigma written), a register driver that lands an access in a chosen cycle, a DRBG model with stalls and a cycle watchdog. Every bound checker of ``rtl/dpq_dsa_chk.f`` and the proofs' checkers run in every test. Each sigma is compared byte for byte with the model, and with ``--verify`` the model's Verify checks the sigma found in memory.
+``dv/tests/dsa_top_tests.txt`` lists 60 tests, run as ``dsa.NAME`` in ``tb_dsa_top`` (``dv/tb_dsa/``) with the cases that ``dv/tb_dsa/cases.py`` writes from the model. The testbench has an AXI4 memory with a 100-cycle latency, random ready stalls and error injection at a chosen read site or on sigma writes, a checker of the AXI rules (bursts, 4 KB, eight reads outstanding, ``AxUSER``, every input word read once, every sigma byte written once with exactly its strobes, nothing outside sigma written), a register driver that lands an access in a chosen cycle, a DRBG model with stalls and a cycle watchdog. Every bound checker of ``rtl/dpq_dsa_chk.f`` and the proofs' checkers run in every test. Each sigma is compared byte for byte with the model, and with ``--verify`` the model's Verify checks the sigma found in memory.
 
-The tests sign at the three parameter sets in the three modes, hedged and deterministic, with ctx of 0, 1 and 255 bytes, messages of 0 and 65,536 bytes, absorbed totals of 0, 1, 134 and 135 modulo 136 in ``PURE`` and ``RAW`` modes, messages at odd addresses and across 4 KB pages, and buffers ending at 2^40 and one byte past it. They inject ``SLVERR`` and ``DECERR`` at every read site and on sigma writes, test each configuration rule, an out-of-range s1 or s2 coefficient, refused ``LOOP_LIMIT`` writes, the ``LOOP_LIMIT`` outcome in a build with ``MIN_LOOP_LIMIT`` of 2, ``START`` during a job and in the cycles around a status, job register writes during a job, a read and a write of one register in one cycle and an ``IRQ_STATUS`` clear meeting its set, ``ABORT`` and reset in the setup, the loop, the sigma write and the final scrub, each followed by a job that must sign, an access in the first cycle after each reset, a run from the simulator's random initial state, both bus widths and seven seeds of a constrained-random test (parameter sets, modes, lengths, alignments, AXI and DRBG timing, errors, aborts and resets, every outcome checked against the model).
+The tests sign at the three parameter sets in the three modes, hedged and deterministic, with ctx of 0, 1 and 255 bytes, messages of 0 and 65,536 bytes, absorbed totals of 0, 1, 134 and 135 modulo 136 in ``PURE`` and ``RAW`` modes, messages at odd addresses and across 4 KB pages, and buffers ending at 2^40 and one byte past it. They inject ``SLVERR`` and ``DECERR`` at every read site and on sigma writes, and again under read latencies of 1 to 300 cycles with ARREADY about half the time and write latencies of 1 to 12 with AWREADY at 50% to 100% (``dsa.bus_error_read_*``, ``dsa.bus_error_write_*``), where no address may follow the cycle of the error response. They write sigma with AWREADY at 2% and WREADY always high, so that a burst's data goes ahead of its address (``dsa.sigma_w_early``), and test each configuration rule, an out-of-range s1 or s2 coefficient, refused ``LOOP_LIMIT`` writes, the ``LOOP_LIMIT`` outcome in a build with ``MIN_LOOP_LIMIT`` of 2, ``START`` during a job and in the cycles around a status, job register writes during a job, a read and a write of one register in one cycle and an ``IRQ_STATUS`` clear meeting its set, ``ABORT`` and reset in the setup, the loop, the sigma write and the final scrub, each followed by a job that must sign, an access in the first cycle after each reset, a run from the simulator's random initial state, both bus widths and seven seeds of a constrained-random test (parameter sets, modes, lengths, alignments, AXI and DRBG timing, errors, aborts and resets, every outcome checked against the model).
 
 ``dsa.ct44``, ``dsa.ct65`` and ``dsa.ct87`` check constant time at the ports. Each signs with keys that share rho (one from KeyGen and one with its other secrets changed), with the cases whose first iteration each check rejects alone, and with keys of other rho, and requires ``CYCLES`` to be a fixed setup part plus ``ITERATIONS`` times one per-iteration count for every job of one rho, with the fixed part equal across rho. They print the setup and per-iteration counts against the plan's budgets, which the README gives.
 
