@@ -48,6 +48,7 @@ Weaknesses
 - A sampler whose ``done`` comes more than about six cycles after its stop, while the keccak already runs the next matrix entry, is reached in ``make test`` by the sequencer testbench's slow-drain cases, where the testbench holds the sampler's writes in the scratchpad for 24 cycles. No top-level test of ``make test`` was built to reach it. Before the keccak's stop was taken back at the end of its command, ``perf.fairness`` reached it and hung.
 - In the sequencer, writers of the check and compare flags only OR into them, so the scoreboard does not order two such writers against each other.
 - The random top-level test accepts any bytes in the output buffers of a job that ends with ``BUS_ERROR`` or ``ABORTED``, and of a run that a halt drops, within the job's own buffers, except the ek of a dropped KeyGen to a slot that wrote all of it. It reads ``Q_STATUS`` and ``Q_HEAD`` only at halts, after an engine reset and at the end. Only the ``random_wide`` seeds watch the ``irq`` lines and reset the engine, and they reset it once, with jobs of a few queues in flight but no halt, disable or slot command under way.
+- The testbenches' own AXI checkers (``dv/tb/tb_axi_chk.sv`` and ``dv/tb_dsa/tb_dsa_axi_chk.sv``) disable their hold properties on the current value of ``rst_n``, so they do not judge the edge at which a reset begins, unlike the bound checkers.
 - The ``irq`` check allows 8 cycles from a record's write response, a halt or a register write's response to the line, because the specification gives no such delay. The error bit of a halt may be set anywhere from the error response to the first ``Q_STATUS`` read that shows the halt, and a window of more than 12 interrupt events, which only such a halt makes, is checked without the order of its events.
 - The random test's checker takes a disable to meet a job's end when the job's last write response comes within 32 cycles of the disable's register write. The specification says only "in the same cycles", so a design that aborts or completes a job a few cycles outside that window is reported.
 - The seeds ``random_N`` halt only queues that own no key slot and never disable and halt one queue in the same phase. The ``random_wide`` seeds do both, and the checker takes a KeyGen to a slot that a halt drops after it wrote its whole ek as committed or not, because the trace does not show whether its last step was reached.

@@ -90,7 +90,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 [doc/verification.rst](doc/verification.rst) describes the coverage, the proofs, the mutants and the constrained-random tests. `make regress`, outside CI, runs more seeds of the ML-KEM random test, and `make perf`, also outside CI, runs the long measurements of the ML-KEM engine (fairness and sustained throughput).
 
-`make synth` synthesizes the ML-KEM engine's default build at the slow corner, and `make synth-dsa` the ML-DSA engine's. `make gate` runs the ML-KEM netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, lays the ML-KEM engine out unit by unit. Its whole design is past the 40,000 cells that one layout run may take, so each unit goes through synthesis, placement and routing alone, as the top with its interface ports as pins, at 533 MHz at the slow and fast corners, from one configuration and one constraints file, and each routed netlist is checked for equivalence with its RTL. The units are the codec (`dpq_codec`), key store (`dpq_keystore`), sampler (`dpq_sampler`), register file (`dpq_regs`), completion unit (`dpq_cpl`), Keccak unit (`dpq_keccak`), polynomial unit (`dpq_poly`), DMA read and write engines (`dpq_dma_rd`, `dpq_dma_wr`), scheduler (`dpq_sched`) and scratchpad (`dpq_spad`). The sequencer is past the limit too, so its context (`dpq_seq_ctx`), seed store (`dpq_seed`), stream router (`dpq_seq_route`) and issue logic (`dpq_seq_issue`) go through in its place. The ML-DSA engine is not laid out yet. [doc/implementation.rst](doc/implementation.rst) gives the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
+`make synth` synthesizes the ML-KEM engine's default build at the slow corner, and `make synth-dsa` the ML-DSA engine's. Each fails when the synthesis estimate of the layout misses the 533 MHz clock. `make gate` runs the ML-KEM netlist from unknown values through the top-level test `encaps768` and a reset check. `make pnr`, which runs outside the per-landing CI, lays the ML-KEM engine out unit by unit. Its whole design is past the 40,000 cells that one layout run may take, so each unit goes through synthesis, placement and routing alone, as the top with its interface ports as pins, at 533 MHz at the slow and fast corners, from one configuration and one constraints file, and each routed netlist is checked for equivalence with its RTL. The units are the codec (`dpq_codec`), key store (`dpq_keystore`), sampler (`dpq_sampler`), register file (`dpq_regs`), completion unit (`dpq_cpl`), Keccak unit (`dpq_keccak`), polynomial unit (`dpq_poly`), DMA read and write engines (`dpq_dma_rd`, `dpq_dma_wr`), scheduler (`dpq_sched`) and scratchpad (`dpq_spad`). The sequencer is past the limit too, so its context (`dpq_seq_ctx`), seed store (`dpq_seed`), stream router (`dpq_seq_route`) and issue logic (`dpq_seq_issue`) go through in its place. The ML-DSA engine is not laid out yet. [doc/implementation.rst](doc/implementation.rst) gives the settings and the results. The tools behind each target and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
@@ -151,11 +151,11 @@ The budgets are those of the engine's plan. A job that signs takes a fixed part 
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| signatures against the model and OpenSSL | every sigma of the 47 top-level tests equal to the model's byte for byte, and the model equal to OpenSSL 3.5 for keys, deterministic and hedged signatures at all three parameter sets | equal | `make test` (`dsa.*`, `model.pytest`) |
+| signatures against the model and OpenSSL | every sigma of the 60 top-level tests equal to the model's byte for byte, and the model equal to OpenSSL 3.5 for keys, deterministic and hedged signatures at all three parameter sets | equal | `make test` (`dsa.*`, `model.pytest`) |
 | message absorbed into mu, 65,536-byte message | 5.75 bytes a cycle (128-bit bus), 5.64 (64-bit bus) | the Keccak unit's 5.4 | `make test` (`dsa.msg_64k`, `dsa.msg_64k_w64`) |
 | DMA read rate, 65,536-byte segment, 100-cycle memory | 7.89 bytes a cycle (128-bit bus), 7.48 (64-bit bus) | above 5.4 | `make test` (`unit.dsa_dma`) |
 | NTT or inverse NTT, pointwise operation | 266 and 74 cycles | about 300 and 74 | `make test` (`unit.dsa_poly`) |
-| synthesis of the default build at 533 MHz, slow corner | 119,544 cells, 50 macros, 49 ps of slack by the synthesis estimate of the layout | met | `make synth-dsa` |
+| synthesis of the default build at 533 MHz, slow corner | 121,340 cells, 50 macros, 41 ps of slack by the synthesis estimate of the layout | met | `make synth-dsa` |
 | mutants of the ML-DSA units | 21 killed, 7 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
 ### Both blocks
