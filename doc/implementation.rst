@@ -51,7 +51,7 @@ The port delays are taken from the clock's edge at the unit's clock pin, while t
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The run after the scheduler's last change gave 193,857 cells, 39,172 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 17 ps to spare (44 ps in the release run). The latest path runs in the scheduler's balance arithmetic, from the product register to the sum register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 709 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
+``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The run fails unless the estimate meets the clock. The last run, on the RTL of the scheduler's last change, gave 193,857 cells, 39,172 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 17 ps to spare (44 ps in the release run). The latest path runs in the scheduler's balance arithmetic, from the product register to the sum register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 709 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
 
 Gate-level simulation
 ---------------------
@@ -74,6 +74,6 @@ The fast corner's library has one timing group of the XOR and XNOR cells that th
 ML-DSA signing engine
 ---------------------
 
-``make synth-dsa`` synthesizes the ML-DSA signing engine's default build (``dpq_dsa_top``, 128-bit bus) as one netlist at the slow corner, under the same ``syn/constraints.sdc``. It gave 119,544 cells, 21,989 of them registers, with 50 ``fakeregfile_128x64`` macros (48 in the scratchpad's eight banks and 2 in the DMA read buffer), and met the 1876 ps clock with 49 ps to spare by the synthesis estimate of the layout. The latest path runs in a butterfly of the polynomial unit, from the twiddle factor register into the first partial-product register of the modular multiplier. By its own estimate without loads a build for speed would have about 722 ps to spare. The timing-critical units were also synthesized alone before they were wired in, each meeting the clock by the same estimate: the polynomial unit with 6 ps to spare (latest path in the first multiplier stage), the codec with 30 ps (the Decompose quotient stage, the multiply by 11,275), the sampler, the scratchpad, the DMA and the register file. These unit runs used throwaway wrappers and are not make targets.
+``make synth-dsa`` synthesizes the ML-DSA signing engine's default build (``dpq_dsa_top``, 128-bit bus) as one netlist at the slow corner, under the same ``syn/constraints.sdc``. The last run, on the RTL that stops the DMA's address channels in the cycle of an error response, gave 121,340 cells, 21,972 of them registers, with 50 ``fakeregfile_128x64`` macros (48 in the scratchpad's eight banks and 2 in the DMA read buffer), and met the 1876 ps clock with 41 ps to spare by the synthesis estimate of the layout (49 ps before that change). The latest path runs in a butterfly of the polynomial unit, from the scale register into the first partial-product register of the modular multiplier. By its own estimate without loads a build for speed would have about 735 ps to spare. The timing-critical units were also synthesized alone before they were wired in, each meeting the clock by the same estimate: the polynomial unit with 6 ps to spare (latest path in the first multiplier stage), the codec with 30 ps (the Decompose quotient stage, the multiply by 11,275), the sampler, the scratchpad, the DMA and the register file. The DMA alone met it with 11 ps to spare after the change to its error stop (13 ps before). These unit runs are not make targets.
 
 The ML-DSA engine has not been laid out, and its netlist has not been run at gate level or proved equal to its RTL. ``make pnr`` and ``make gate`` take the ML-KEM engine only.
