@@ -293,7 +293,7 @@ module tb_dsa_top
   end
 
   // ports in reset, once the reset has seen a clock edge
-  logic reset_settled;
+  logic reset_settled = 1'b0;
   always @(posedge clk) begin
     reset_settled <= !rst_n;
     if (!rst_n && reset_settled) begin
