@@ -103,7 +103,7 @@ The target requires 90% of the lines and 90% of the branches of each block. A bl
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` with the ML-DSA top-level tests included, and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
+The figures below were measured by ``make coverage`` in a ``make ci`` run on a clean clone of the final tree, with the ML-DSA top-level tests, the error-timing tests and the short-reset tests included, and count every test that passed in Verilator in that run. A test of the known-issues list that fails there, such as ``unit.fairness``, is left out.
 
 .. list-table::
    :header-rows: 1
@@ -112,11 +112,11 @@ The figures below were measured by ``make coverage`` with the ML-DSA top-level t
      - Lines
      - Branches
    * - ML-KEM engine (``rtl/dpq_top.f``)
-     - 2,915 of 2,936 (99.3%)
-     - 1,269 of 1,287 (98.6%)
+     - 2,916 of 2,936 (99.3%)
+     - 1,270 of 1,287 (98.7%)
    * - ML-DSA engine (``rtl/dpq_dsa_top.f``)
-     - 2,039 of 2,068 (98.6%)
-     - 923 of 951 (97.1%)
+     - 2,040 of 2,068 (98.6%)
+     - 924 of 951 (97.2%)
 
 Both blocks meet the 90% requirement and the target passes. The figures per unit follow, the shared Keccak unit and RAM wrapper in both tables.
 
@@ -151,8 +151,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - 149 of 149 (100.0%)
      - 66 of 66 (100.0%)
    * - sched
-     - 460 of 462 (99.6%)
-     - 201 of 204 (98.5%)
+     - 461 of 462 (99.8%)
+     - 202 of 204 (99.0%)
    * - seq
      - 752 of 771 (97.5%)
      - 286 of 301 (95.0%)
@@ -163,8 +163,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - 20 of 20 (100.0%)
      - 14 of 14 (100.0%)
    * - Total
-     - 2,915 of 2,936 (99.3%)
-     - 1,269 of 1,287 (98.6%)
+     - 2,916 of 2,936 (99.3%)
+     - 1,270 of 1,287 (98.7%)
 
 .. list-table::
    :header-rows: 1
@@ -173,8 +173,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - Lines
      - Branches
    * - register file (``dpq_dsa_regs``)
-     - 219 of 223 (98.2%)
-     - 114 of 116 (98.3%)
+     - 220 of 223 (98.7%)
+     - 115 of 116 (99.1%)
    * - DMA (``dpq_dsa_dma*``)
      - 268 of 268 (100.0%)
      - 151 of 151 (100.0%)
@@ -200,8 +200,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - 11 of 11 (100.0%)
      - 8 of 8 (100.0%)
    * - Total
-     - 2,039 of 2,068 (98.6%)
-     - 923 of 951 (97.1%)
+     - 2,040 of 2,068 (98.6%)
+     - 924 of 951 (97.2%)
 
 Every file of the ML-DSA engine is above 90% except ``dpq_dsa_seq_decode``, at 89.2% of lines and 69.6% of branches. Its missed points are all arms of the operand selection, which end in ``return``. Every operand reference is used by the microcode, so each arm runs, and none is excluded. No exclusion is listed for the ML-DSA engine. The other ML-DSA points that no test reaches are these:
 

@@ -107,7 +107,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make test` figures are from a run of `make ci` on a clean clone with an empty home folder, whose RTL and testbenches are those of the final tree, in which lint, elab, `make test` (146 tests, with `unit.fairness` failing as listed), `make coverage` and `make formal` (12 of 12 proofs) passed. `make mutants` is a run of all 60 rows on a clean clone of the final tree. `make synth`, `make synth-dsa`, `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the cycle in which the read address of the descriptor fetch is taken to the cycle in which the write response of its completion record is taken, and for the ML-DSA engine from the `START` write to the status.
+Every figure below names the target that measured it. The `make test`, `make coverage`, `make formal` and `make mutants` figures are from one run of `.ci/run` (`make ci`) on a clean clone of the final tree with an empty home folder, which passed in 36 minutes: lint, elab, `make test` (170 tests, with `unit.fairness` failing as listed), `make coverage`, `make formal` (12 of 12 proofs) and `make mutants` (all 60 rows). `make synth` and `make synth-dsa` were run on the final RTL with the script that fails when the estimate misses the clock. `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. The ML-KEM engine's RTL has not changed since those runs (later changes touched only its bound checkers and testbench), so they were not run again. The ML-DSA engine's DMA changed in the final tree, and its job figures below, measured again by this `make test`, are the same as before that change. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the cycle in which the read address of the descriptor fetch is taken to the cycle in which the write response of its completion record is taken, and for the ML-DSA engine from the `START` write to the status.
 
 ### ML-KEM engine
 
@@ -162,7 +162,7 @@ The budgets are those of the engine's plan. A job that signs takes a fixed part 
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | ML-KEM engine 99.3% of lines and 98.6% of branches, ML-DSA engine 98.6% and 97.1%, every cover property of the checkers reached | 90% for each block | `make coverage` |
+| line and branch coverage of the RTL | ML-KEM engine 99.3% of lines and 98.7% of branches, ML-DSA engine 98.6% and 97.2%, every cover property of the checkers reached | 90% for each block | `make coverage` |
 | proofs | 12 of 12 pass: the nine of the ML-KEM engine and three of the ML-DSA engine (the write gate, one status per job, register reads) | every proof passes | `make formal` |
 | ML-KEM mutants | 24 killed, 4 proved equivalent, 2 waived, none surviving | no survivor beyond two waivers | `make mutants` |
 
