@@ -368,6 +368,15 @@ module tb_dsa_dma_bench
     @(negedge clk);
   endtask
 
+  // the next err pulse after err_before, or the watchdog's limit
+  task automatic wait_err_pulse(input int err_before);
+    int waited = 0;
+    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
   // sigma: the command and its bytes, eight a beat, junk past the end of the last beat
   task automatic send_sigma(input longint unsigned addr, input int unsigned len,
                             input int unsigned tag);
@@ -674,7 +683,6 @@ module tb_dsa_dma_bench
     int errors_at_start = errors;
     int err_before = err_pulses;
     int unsigned ar_base;
-    int waited = 0;
     longint unsigned limit;
     longint unsigned ar_at_err;
     longint unsigned aw_at_err;
@@ -694,10 +702,7 @@ module tb_dsa_dma_bench
       end
       if (with_write) send_sigma(64'h2_2000_0000, 4627, 7);
     join_none
-    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_err_pulse(err_before);
     ar_at_err = mem.ar_count;
     aw_at_err = mem.aw_count;
     // the sequencer takes a few cycles to abort, a beat offered before the error may leave
@@ -758,7 +763,6 @@ module tb_dsa_dma_bench
     int errors_at_start = errors;
     int err_before = err_pulses;
     int done_before = wr_done_pulses;
-    int waited = 0;
     longint unsigned ar_at_err;
     longint unsigned aw_at_err;
     name = what;
@@ -772,10 +776,7 @@ module tb_dsa_dma_bench
         send_segment(64'hE_0000_0007, 5000, 1, 16'h0101, 1);
       end
     join_none
-    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_err_pulse(err_before);
     ar_at_err = mem.ar_count;
     aw_at_err = mem.aw_count;
     checks++;
@@ -975,13 +976,21 @@ module tb_dsa_dma_bench
     return longint'(segment_beats(s));
   endfunction
 
+  // one err pulse with its code, and an error response seen on the bus
+  task automatic check_one_error(input int err_before, input int responses_before,
+                                 input dsa_bus_e code);
+    checks++;
+    if (err_pulses != err_before + 1) fail("no err pulse");
+    else if (err_seen != code) fail($sformatf("err_code %0d", err_seen));
+    if (error_responses == responses_before) fail("no error response on the bus");
+  endtask
+
   // a read error under a slow, uneven memory, with a sigma write alongside in some cases
   task automatic read_error_timing_case(input int unsigned beat, input bit with_write,
                                         input int unsigned index, input string what);
     int errors_at_start = errors;
     int err_before = err_pulses;
     int responses_before = error_responses;
-    int waited = 0;
     longint unsigned ar_base = ar_beats_taken;
     longint unsigned aw_base = aw_beats_taken;
     longint unsigned sk_addr = 64'h6_0000_0000 + 64'(index) * 64'h1_0000;
@@ -1001,15 +1010,9 @@ module tb_dsa_dma_bench
       end
       if (with_write) send_sigma(sig_addr, 2420, 400 + index);
     join_none
-    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_err_pulse(err_before);
     repeat ($urandom_range(1, 20)) @(negedge clk);
-    checks++;
-    if (err_pulses != err_before + 1) fail("no err pulse");
-    else if (err_seen != DSA_BUS_READ_SLVERR) fail($sformatf("err_code %0d", err_seen));
-    if (error_responses == responses_before) fail("no error response on the bus");
+    check_one_error(err_before, responses_before, DSA_BUS_READ_SLVERR);
     if (error_ar_free && error_ar_beats - ar_base < read_needed) exposed_read_ar++;
     if (with_write && error_aw_free && error_aw_beats - aw_base < write_needed) exposed_read_aw++;
     abort_and_drain(what);
@@ -1045,7 +1048,6 @@ module tb_dsa_dma_bench
     int err_before = err_pulses;
     int done_before = wr_done_pulses;
     int responses_before = error_responses;
-    int waited = 0;
     longint unsigned ar_base = ar_beats_taken;
     longint unsigned aw_base = aw_beats_taken;
     longint unsigned sig_addr = 64'h2_9000_0000 + 64'(index) * 64'h1_0000;
@@ -1062,15 +1064,9 @@ module tb_dsa_dma_bench
       send_sigma(sig_addr, 2420, 500 + index);
       if (with_read) send_segment(sk_addr, 4032, 0, 0, 1);
     join_none
-    while (err_pulses == err_before && waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_err_pulse(err_before);
     repeat ($urandom_range(1, 20)) @(negedge clk);
-    checks++;
-    if (err_pulses != err_before + 1) fail("no err pulse");
-    else if (err_seen != DSA_BUS_WRITE_SLVERR) fail($sformatf("err_code %0d", err_seen));
-    if (error_responses == responses_before) fail("no error response on the bus");
+    check_one_error(err_before, responses_before, DSA_BUS_WRITE_SLVERR);
     if (error_aw_free && error_aw_beats - aw_base < write_needed) exposed_write_aw++;
     if (with_read && error_ar_free && error_ar_beats - ar_base < read_needed) exposed_write_ar++;
     abort_and_drain(what);
