@@ -298,7 +298,7 @@ SLVERR or DECERR on a record write                       halt with code 2       
 queue disabled with a job in flight                      job aborts, record ``ABORTED``             stops fetching
 ======================================================== ========================================== ================
 
-A halt aborts every job of the queue, discards its records that are not yet written, and stops fetching. The halt code is that of the first error, and a descriptor fetch error and a record write error of one queue in the same cycle give code 2. A descriptor fetch that returns after its queue stopped is discarded, with or without an error, so it never halts the queue. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. The halt code and halt index read zero while ``HALTED`` is low. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit. The write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
+A halt aborts every job of the queue, discards every record of the queue that the engine has not begun to write, and stops fetching. It takes effect at most 43 cycles (39 at a 64-bit data width) after the last data beat of the failing descriptor fetch is taken, or 3 cycles after the error response of the failing record write is taken. A record that the engine began to write before that cycle is still written, even when its write address is presented later, and with an OKAY response it counts for the halt index. The record of a job of the queue whose last AXI response is taken in that cycle or later is therefore always discarded. The halt code is that of the first error, and a descriptor fetch error and a record write error of one queue in the same cycle give code 2. A descriptor fetch that returns after its queue stopped is discarded, with or without an error, so it never halts the queue. ``Q_STATUS.HALTED``, the halt code and the halt index (the index of the first descriptor without a record) are shown, and ``IRQ_STATUS.ERROR`` is set, once the queue's jobs and record writes are all gone. The halt index equals ``Q_CPL_INDEX``. The halt code and halt index read zero while ``HALTED`` is low. Software clears the halt by writing ``Q_RESTART`` with the index to start from, which sets ``Q_HEAD`` and ``Q_CPL_INDEX`` to it and zeroes the deficit. The write is refused unless the queue is halted and not busy and the restart index is at most 2^n entries behind the producer index. Other queues are not affected by a halt.
 
 Disabling a queue (``Q_CTRL.ENABLE`` cleared or its ``P_FORCE_DISABLE`` bit set) stops fetching at once. A descriptor fetch that the engine has started by the cycle in which the disabling write is carried out is in progress. It completes and the descriptor is not dispatched, so the head does not advance. Its read address can be presented after that write's response, once a read slot is free, and ``BUSY`` stays high until its data has returned. A job in flight is aborted and its record is written with ``ABORTED`` in ring order. A record already waiting is written. ``BUSY`` falls when the queue's jobs and records are gone. Enabling the queue again resumes from ``Q_HEAD``.
 

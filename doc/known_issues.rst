@@ -54,6 +54,7 @@ Weaknesses
 - The seeds ``random_N`` halt only queues that own no key slot and never disable and halt one queue in the same phase. The ``random_wide`` seeds do both, and the checker takes a KeyGen to a slot that a halt drops after it wrote its whole ek as committed or not, because the trace does not show whether its last step was reached.
 - A buffer across the top of the 40-bit address space is tested only as the c output and the ek input of an Encaps-768, one job at a time (``top.buffer_wrap`` and ``top.buffer_wrap_w64``). No KeyGen or Decaps buffer and no K output is placed there.
 - A read and a write taken in one cycle are tested on ``Q_IRQ_ENABLE``, ``Q_DOORBELL``, ``Q_IRQ_STATUS``, ``P_QUANTUM`` and ``P_WEIGHT`` only (``top.reg_same_cycle``). ``top.irq_w1c_meet`` times clears of ``IRQ_STATUS.DONE`` to a record's write response, and finds the cycle in which a clear meets the set from the ``irq`` line, taking the line to follow the bit with the same delay when it is set and when it is cleared. The clears one cycle either side of the set bear this out, but no clear of ``IRQ_STATUS.ERROR`` is timed to a halt.
+- No test checks the cycle by which a halt takes effect (Errors section of the interface specification). The random test's checker counts the records written before the ``Q_STATUS`` read that shows the halt, whatever their timing, and no test looks for a record that the halt must discard. The bound of 43 cycles after a failing descriptor fetch was worked out from the read engine's and the completion unit's RTL, with the buffer's read port taken by both contexts whenever the rules let them, and was not measured.
 - The specification does not say what a job aborted by a halt or a disable leaves in its output buffers, so ``top.halt_slot_jobs`` and ``top.disable_halt`` check only that such a job writes nowhere outside its own buffers, and the outputs of its run after the restart. No test checks that the halt code and halt index read zero after a restart, as the specification gives.
 - The random test's checker takes a descriptor fetch of a disabled queue as one in progress at the disable, which the specification allows, while a read slot has been free for no more than 32 cycles in all since the disable's register write response. Cycles in which all eight reads are outstanding are not counted, because a fetch in progress may wait for a slot. The specification counts a fetch as in progress when the engine has started it by the cycle in which the disabling write is carried out, which the ports do not show, and does not say how soon its address reaches the bus once a slot is free, so a fetch that starts just after a disable passes, and a design that holds a fetch in progress for longer is reported.
 - The checker decides whether a descriptor fetch returned after its queue stopped from the cycle its address was accepted and the cycle of its last data beat, the only beat in the trace. A fetch error must halt the queue only when the last beat came before the disabling register write was offered, and must be discarded only when the address was accepted in or after the cycle of the write's response. Between the two either outcome is accepted, because the specification names neither the beat at which a fetch returns nor the cycle at which a disable takes effect. In ``top.random_wide_7_w64`` the fetch address went out 5 cycles before the force-disable was offered and its last beat came 103 cycles after the write's response, so that seed does not tell the two outcomes apart.

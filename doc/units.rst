@@ -84,7 +84,7 @@ Job hand-off
 
 The scheduler offers a job to a context whose ``ctx_free`` bit is high by a one-cycle ``valid`` with ``ctx`` and ``job``, and it takes context 0 when both are free. The context's ``ctx_free`` falls in the next cycle. When every data write of the job has its B response, the sequencer pulses ``end_valid`` with the context and the status. Ends are reported one a cycle, and two contexts that end together take turns. The context then scrubs its partition and seed registers and raises ``ctx_free`` again. ``abort[c]`` (a pulse) makes context ``c`` abort its job, which still ends with ``end_valid`` and ``ST_ABORTED``. A job that an error (a bus error, a failed check or a failed key read) aborted in an earlier cycle keeps that error's status, and the scheduler sends no abort in the cycle of a job's end. ``init_done`` rises once the reset scrub of both partitions has finished.
 
-The completion unit takes records from the scheduler in any order and writes each queue's records in ring order. It writes a queue's next record only after the previous one's OKAY response. ``drop[q]`` discards the queue's records that are not yet written, and ``halt_valid`` reports a completion write that failed, with the index of the record that has none.
+The completion unit takes records from the scheduler in any order and writes each queue's records in ring order. It writes a queue's next record only after the previous one's OKAY response. ``drop[q]`` discards the queue's records that the unit has not yet selected for writing, and a record that it has selected is still written. ``halt_valid`` reports a completion write that failed, with the index of the record that has none.
 
 Every index on ``qcfg`` and in the scheduler and completion unit is kept modulo 2^(n+1), where n is the queue's ``ring_log2``. The register file changes ``ring_log2`` only for a queue that is disabled, not busy and has an empty ring, and it wraps the queue's ``doorbell`` to the new size in the same cycle. The scheduler's head and the completion unit's ``cpl_index`` wrap in the cycle after, while the queue is still disabled and before any register read that is ordered after the write.
 
