@@ -56,7 +56,7 @@ Units
   Ports: ``ctx0_cmd``, ``ctx1_cmd`` (``dpq_dmacmd_if.eng``), ``ctx0_data``, ``ctx1_data`` (``dpq_stream_if.snk``), ``ctx_abort[1:0]``, ``ctx_idle[1:0]`` (nothing of the context stored or waiting for B), ``ctx_err[1:0]`` (pulse on a B error of the context), ``rec`` (``dpq_rec_if.eng``), and the AXI4 AW, W and B channels. Each record taken on ``rec`` is written as one 16-byte burst with ID 3, and ``rec.rsp_valid`` pulses once for each record's write response, in the order the records were taken, with ``rsp_err`` high for a response other than OKAY.
 
 ``dpq_cpl``
-  Ports: ``qcfg`` (``dpq_qcfg_if.cpl``), ``cpl`` (``dpq_cpl_if.cpl``), ``rec`` (``dpq_rec_if.cpl``). It returns each queue's completion index (``cpl_index``), a ``done_pulse`` for each OKAY, and ``pending[q]``, high while a record of queue q is held or written and not yet answered.
+  Ports: ``qcfg`` (``dpq_qcfg_if.cpl``), ``cpl`` (``dpq_cpl_if.cpl``), ``rec`` (``dpq_rec_if.cpl``). It returns each queue's completion index (``cpl_index``), a ``done_pulse`` for each OKAY, and ``pending[q]``, high while a record of queue q is held or written and not yet answered, and while a halt request for queue q is on ``halt_valid``, so that the queue stays busy until the scheduler has taken the halt.
 
 ``dpq_seq``
   Ports: ``job`` (``dpq_job_if.seq``), ``kec_cmd``, ``smp_cmd``, ``poly_cmd``, ``cod_cmd`` (``dpq_cmd_if.seq``), ``kec_absorb`` (src), ``kec_squeeze`` (snk), ``kec_stop`` (output), ``smp_bytes`` (src), ``smp_stop`` (input), ``cod_in`` (src), ``cod_out`` (snk), ``rd0_cmd``, ``rd1_cmd``, ``wr0_cmd``, ``wr1_cmd`` (``dpq_dmacmd_if.req``), ``rd0_data``, ``rd1_data`` (snk), ``rd_err[1:0]``, ``wr0_data``, ``wr1_data`` (src), ``dma_abort[1:0]``, ``rd_idle[1:0]``, ``wr_idle[1:0]``, ``wr_err[1:0]``, ``key`` (``dpq_key_if.client``), ``scrub_req[1:0]``, ``scrub_busy[1:0]``, and the DRBG sink ``drbg_valid``, ``drbg_data``, ``drbg_ready``. The sequencer holds a context (``dpq_seq_ctx``), seed registers (``dpq_seed``) and a stream router (``dpq_seq_route``) for each of the two job contexts, and the issue logic that they share (``dpq_seq_issue``): unit arbitration, the unit command ports, the key-store port, the end of job and the multiplexers of the shared streams. ``kec_stop`` follows ``smp_stop`` from the cycle the sampler takes a command until the keccak ends its command on the stop or the sampler gives ``done``, whichever comes first. A sampler can give ``done`` many cycles after its stop, once its last writes have left the bank queues, and by then the keccak may already squeeze the next matrix entry, which must not see that stop. The context decodes its current microcode instruction (from ``dpq_ucode_pkg``) with ``dpq_seq_decode``. ``dpq_seq`` itself holds only these instances and the wiring between them and its ports.

@@ -295,7 +295,12 @@ module dpq_cpl
     end
   end
 
+  // A failed queue stays pending until its halt request has reached the scheduler. Its record
+  // is answered a cycle earlier, and busy would otherwise fall for that one cycle.
+  logic [NUM_QUEUES-1:0] halt_hold;
+  assign halt_hold = cpl.halt_valid ? (NUM_QUEUES'(1) << cpl.halt_queue) : '0;
+
   assign cpl.cpl_index = cpl_index;
-  assign cpl.pending   = busy | parked;
+  assign cpl.pending = busy | parked | halt_hold;
 
 endmodule

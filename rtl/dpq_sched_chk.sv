@@ -64,6 +64,8 @@ module dpq_sched_chk
     input logic                                           rec_ready,
     input rec_t                                           rec,
     input logic        [ NUM_QUEUES-1:0]                  cpl_pending,
+    input logic                                           cpl_halt_valid,
+    input logic        [    QUEUE_W-1:0]                  cpl_halt_queue,
     input logic                                           charge,
     input logic        [           13:0]                  charge_amount,
     input logic        [    SHARE_W-1:0]                  charge_share,
@@ -238,6 +240,19 @@ module dpq_sched_chk
     assert property (@(posedge clk) disable iff (!$sampled(
         rst_n
     )) halted[queue] |-> !held_valid[queue] && !busy[queue]);
+
+    // busy holds from a failed record write until the halt shows
+    logic halt_request;
+    logic halt_open;
+    assign halt_request = cpl_halt_valid && 32'(cpl_halt_queue) == queue;
+    always_ff @(posedge clk) begin
+      if (!rst_n) halt_open <= 1'b0;
+      else halt_open <= (halt_open || halt_request) && !halted[queue];
+    end
+    a_busy_until_halted :
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) halt_request || halt_open |-> busy[queue] || halted[queue]);
 
     // the head may keep the old size's bits only in the cycle after a size change
     a_head_in_ring :
@@ -546,6 +561,8 @@ bind dpq_sched dpq_sched_chk #(
     .rec_ready(cpl.ready),
     .rec(cpl.rec),
     .cpl_pending(cpl.pending),
+    .cpl_halt_valid(cpl.halt_valid),
+    .cpl_halt_queue(cpl.halt_queue),
     .charge(charge_go),
     .charge_amount(charge_amount),
     .charge_share(charge_share),
