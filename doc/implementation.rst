@@ -10,7 +10,7 @@ A unit passes when every net is routed, the router ends with no violation, setup
 Results
 -------
 
-Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. Every row but the scheduler's is from one run of ``make pnr`` (two units at a time, two cores each) on the released RTL and settings, which took 56 minutes beside other jobs and passed. The scheduler's row is from ``make pnr-dpq_sched`` after its last change (the charge for grants that start no job, the waiting rule of the first-job pass and the count of cancelled grants), which passed. The other units' RTL has not changed since the full run. In that run the router ended with no violation in both units that carry the repair hook, so the hook found nothing to repair.
+Cells (synthesis) counts the synthesized standard cells, the figure that the limit above applies to. Cells (layout) counts the placed standard cells, fill and tap cells left out, with the clock tree and the repair and hold buffers. Slack is in picoseconds, as the worst slack and the total negative slack. Every row but those of the scheduler and the completion unit is from one run of ``make pnr`` (two units at a time, two cores each) on the released RTL and settings, which took 56 minutes beside other jobs and passed. The scheduler's row is from ``make pnr-dpq_sched`` after its last change (the charge for grants that start no job, the waiting rule of the first-job pass and the count of cancelled grants), and the completion unit's from ``make pnr-dpq_cpl`` after its last change (a queue kept pending in the cycle of its halt request). Both passed. The other units' RTL has not changed since the full run. In that run the router ended with no violation in both units that carry the repair hook, so the hook found nothing to repair.
 
 =============  =================  ==============  ======  ======  ===  =======================  ======================  =======================  ======================  ===========================
 unit           cells (synthesis)  cells (layout)  macros  routed  DRC  WC setup WNS / TNS (ps)  WC hold WNS / TNS (ps)  BC setup WNS / TNS (ps)  BC hold WNS / TNS (ps)  equivalence
@@ -19,7 +19,7 @@ dpq_codec      8317               12113           0       yes     0    411 / 0  
 dpq_keystore   8117               19741           2       yes     0    55 / 0                   90 / 0                  717 / 0                  19 / 0                  equivalent
 dpq_sampler    1874               2862            0       yes     0    745 / 0                  92 / 0                  1111 / 0                 19 / 0                  equivalent
 dpq_regs       8074               14435           0       yes     0    77 / 0                   98 / 0                  806 / 0                  18 / 0                  equivalent (x as any value)
-dpq_cpl        8718               15230           0       yes     0    103 / 0                  88 / 0                  848 / 0                  19 / 0                  equivalent (x as any value)
+dpq_cpl        8709               15166           0       yes     0    137 / 0                  76 / 0                  869 / 0                  19 / 0                  equivalent (x as any value)
 dpq_keccak     18409              27681           0       yes     0    33 / 0                   95 / 0                  795 / 0                  18 / 0                  equivalent
 dpq_poly       9324               13221           0       yes     0    213 / 0                  90 / 0                  671 / 0                  16 / 0                  equivalent
 dpq_dma_rd     12810              23515           2       yes     0    296 / 0                  40 / 0                  824 / 0                  14 / 0                  equivalent (x as any value)
@@ -51,7 +51,7 @@ The port delays are taken from the clock's edge at the unit's clock pin, while t
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The run fails unless the estimate meets the clock. The last run, on the RTL of the scheduler's last change, gave 193,857 cells, 39,172 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 17 ps to spare (44 ps in the release run). The latest path runs in the scheduler's balance arithmetic, from the product register to the sum register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 709 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
+``make synth`` synthesizes the default build as one netlist at the slow corner, under the same ``syn/constraints.sdc``, and times it by the synthesis estimate of the layout (wires, clock tree and port buffers). The run fails unless the estimate meets the clock. The last run, on the RTL of the completion unit's last change, gave 193,729 cells, 39,172 of them registers, with 36 macros (34 ``fakeregfile_128x64`` and 2 ``fakeram7_64x256``), and met the 1876 ps clock with 11 ps to spare (44 ps in the release run). The latest path runs in the scheduler's balance arithmetic, from the product register to the sum register of the deficit unit. Synthesis spends any time to spare on area, so its slack stays small by design. By its own estimate without loads a build for speed would have about 697 ps to spare (``tools/README.rst`` keeps the log lines). The netlist is not laid out as a whole and not proved equal to the RTL.
 
 Gate-level simulation
 ---------------------

@@ -510,7 +510,7 @@ Where the specification leaves the outcome free, the checker accepts each allowe
    * - Bind or unbind against a job's slot check, its Decaps slot read or its KeyGen commit
      - every order of the bind and the job's steps that their times allow, with the job refused (``CYCLES`` zero) or dispatched, and the slot's contents after it as that order leaves them
    * - Jobs of a queue that halts
-     - any of the jobs in flight may complete before the halt, and the halt index must equal the records written
+     - any of the jobs in flight may complete before the halt, whatever the cycle of its last AXI response, and the halt index must equal the records written
    * - Outputs of a job that ends with ``BUS_ERROR`` or ``ABORTED``
      - any bytes within its own output buffers
    * - KeyGen to a slot dropped by a halt after it wrote its whole ek

@@ -118,9 +118,9 @@ Every figure below names the target that measured it. The `make test`, `make cov
 | ML-KEM-768 Decaps latency, key in a slot | 10,647 cycles | 11,000 | `make test` (`top.latency_decaps768_slot`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged | 4,121 cycles a job | 5,500 | `make test` (`top.throughput_encaps768`) |
 | sustained ML-KEM-768 Encaps, all queues backlogged, 320 jobs, spacing of records after the first | 4,119 cycles a job | 5,500 | `make perf` (`perf.throughput_sustained`) |
-| synthesis of the default build at 533 MHz, slow corner | 193,857 cells, 36 macros, 17 ps of slack by the synthesis estimate of the layout | met | `make synth` |
+| synthesis of the default build at 533 MHz, slow corner | 193,729 cells, 36 macros, 11 ps of slack by the synthesis estimate of the layout | met | `make synth` |
 | synthesized netlist of the default build, started from unknown values | passes `encaps768` (5,664 cycles) and leaves reset with every control output and register read known | passes | `make gate` |
-| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` (the scheduler by `make pnr-dpq_sched`) |
+| layout of the units at 533 MHz, slow and fast corners ([doc/implementation.rst](doc/implementation.rst)) | 15 of 15 units with every net routed, no router violation, no negative setup or hold slack at either corner and the routed netlist proved equal to the RTL | every unit routed, clean, met and proved equal | `make pnr` (the scheduler by `make pnr-dpq_sched`, the completion unit by `make pnr-dpq_cpl`) |
 | fairness, 16 backlogged queues, weights 1 to 8, worst error over every window of 1,000 records | 14.9% (weight 1), 7.7% (2), 4.7% (3), 3.9% to 2.2% (4 to 8), measured at the scheduler with modelled job lengths | 5% | `make test` (`unit.fairness`) |
 | fairness of the whole engine, 16 backlogged queues, weights 1 to 8, every operation, parameter set and key source, worst error over every window of 1,000 records, 3,200 records | 15.32% (weight 1), 6.12% (2), 4.63% (3), 3.34% and less (4 to 8) | 5% | `make perf` (`perf.fairness`) |
 | share of engine cycles of a weight-1 queue that posts one descriptor each time it is idle, among 15 backlogged weight-8 queues | 0.78%, against a weighted share of 0.83% | no more than its weighted share | `make test` (`unit.fairness`) |
