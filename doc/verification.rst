@@ -112,8 +112,8 @@ The figures below were measured by ``make coverage`` in a ``make ci`` run on a c
      - Lines
      - Branches
    * - ML-KEM engine (``rtl/dpq_top.f``)
-     - 2,916 of 2,936 (99.3%)
-     - 1,270 of 1,287 (98.7%)
+     - 2,917 of 2,937 (99.3%)
+     - 1,272 of 1,289 (98.7%)
    * - ML-DSA engine (``rtl/dpq_dsa_top.f``)
      - 2,040 of 2,068 (98.6%)
      - 924 of 951 (97.2%)
@@ -130,8 +130,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - 266 of 266 (100.0%)
      - 126 of 126 (100.0%)
    * - cpl
-     - 113 of 113 (100.0%)
-     - 51 of 51 (100.0%)
+     - 114 of 114 (100.0%)
+     - 53 of 53 (100.0%)
    * - dma
      - 275 of 275 (100.0%)
      - 159 of 159 (100.0%)
@@ -163,8 +163,8 @@ Both blocks meet the 90% requirement and the target passes. The figures per unit
      - 20 of 20 (100.0%)
      - 14 of 14 (100.0%)
    * - Total
-     - 2,916 of 2,936 (99.3%)
-     - 1,270 of 1,287 (98.7%)
+     - 2,917 of 2,937 (99.3%)
+     - 1,272 of 1,289 (98.7%)
 
 .. list-table::
    :header-rows: 1

@@ -107,7 +107,7 @@ which `.ci/run` calls after installing what the tests import. It runs `make lint
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make test`, `make coverage`, `make formal` and `make mutants` figures are from one run of `.ci/run` (`make ci`) on a clean clone of the final tree with an empty home folder, which passed in 36 minutes: lint, elab, `make test` (170 tests, with `unit.fairness` failing as listed), `make coverage`, `make formal` (12 of 12 proofs) and `make mutants` (all 60 rows). `make synth` and `make synth-dsa` were run on the final RTL with the script that fails when the estimate misses the clock. `make gate`, `make pnr-dpq_sched` and `make perf` were run after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. The ML-KEM engine's RTL has not changed since those runs (later changes touched only its bound checkers and testbench), so they were not run again. The ML-DSA engine's DMA changed in the final tree, and its job figures below, measured again by this `make test`, are the same as before that change. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the cycle in which the read address of the descriptor fetch is taken to the cycle in which the write response of its completion record is taken, and for the ML-DSA engine from the `START` write to the status.
+Every figure below names the target that measured it. The `make test`, `make coverage`, `make formal` and `make mutants` figures are from one run of `.ci/run` (`make ci`) on a clean clone of the final tree with an empty home folder, which passed in 25 minutes: lint, elab, `make test` (170 tests, with `unit.fairness` failing as listed), `make coverage`, `make formal` (12 of 12 proofs) and `make mutants` (all 60 rows). `make synth`, `make synth-dsa` and `make gate` were run on the final RTL, the synthesis targets with the script that fails when the estimate misses the clock. `make pnr-dpq_cpl` was run after the completion unit's last change (a queue kept pending in the cycle of its halt request), `make pnr-dpq_sched` after the scheduler's last change, and the other rows of `make pnr` are from the release run on RTL that has not changed since. `make perf` was run after the scheduler's last change and not again after the completion unit's, which acts only in the cycle after a failed record write. These targets passed, apart from the tests of known misses that the known-issues list names. Counts are with a 100-cycle memory model. For the ML-KEM engine they are on an idle engine, from the cycle in which the read address of the descriptor fetch is taken to the cycle in which the write response of its completion record is taken, and for the ML-DSA engine from the `START` write to the status.
 
 ### ML-KEM engine
 
